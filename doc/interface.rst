@@ -329,10 +329,16 @@ every record holds:
    * - [63:20]
      - payload of the first word
 
-A record in the CTU section never has more than 8 words, and it is written
-whole or not at all: a record whose decoding is abandoned is discarded
-before any of it reaches memory. The header section may hold longer
-records. Reserved bits are zero. Signed fields are two's complement.
+Every record is written whole or not at all. A record in the CTU section
+never has more than 8 words, and a record whose decoding is abandoned is
+discarded before any of it reaches memory. The header section may hold
+longer records. A record whose length, taken from its first word, does not
+fit between its offset and the end of the record buffer is not written, and
+neither is any later record of the job, which completes with
+``REC_OVERFLOW``. This holds in both sections, so after an overflow the
+valid records of the job run from the record buffer base for exactly
+``CPL_REC_BYTES`` bytes, and a header section cut this way ends on a record
+boundary. Reserved bits are zero. Signed fields are two's complement.
 
 Header section
 --------------
