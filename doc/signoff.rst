@@ -153,35 +153,6 @@ spare, because the estimate of either build moves by some tens of
 ps when any RTL changes: synthesis then draws its cells anew, which moves a
 result by some 2% of the period either way.
 
-The large build met the clock by 49 ps at revision ``b148954``. The fixes
-that followed (the read-ahead of the next segment record, the error bin
-counts and the records kept at an abort) brought a path from the descriptor
-reader's queue head through the queue read and a 32-bit subtraction into the
-sequencer's range length, and at ``e8fb121`` the large build missed the clock
-by 124 ps on it (498,611 cells). The descriptor reader now works out each
-record's range length as the record is queued, which took that path off the
-top, and the large build misses by 26 ps on the path above. At ``e8fb121``
-the small build met the clock by 6 ps (184,338 cells), from the slice header
-tail's ``col_l0_reg`` to the write data of the PPS store.
-
-At revision ``4c9612b`` the small build missed the
-clock by 11 ps (188,247 cells, area 70,545.0) on the path from the sign count
-(``sign_reg``) to the suffix lengths prepared for the next cycle
-(``slen_at``) in ``nel_res_byp``, and at ``b7e2394`` the large build met it
-by 85 ps on the path from the Rice parameter (``rice_reg``) to ``slen_at``.
-The decoder now registers its sign flags, one for each bin of the cycle, and
-keeps its Rice parameter one-hot beside the binary one. Its state update reads
-the end of each code and the Rice raise of the first code from the flags of
-the stop search, so no count or sum decides a later bin, and the suffix
-lengths of a code that starts in the cycle are prepared from registers for
-every Rice parameter and prefix count it can have.
-
-Before revision ``e4b7e17`` the late bins steered the Rice raise table rows
-into ``raise_at`` in the same cycle, and the large build missed the clock by
-159 ps (505,009 cells, area 114,501.2) on the path from the suffix flag
-(``suffix_reg``) to ``raise_at``. The decoder has since registered the
-tables with a one-hot choice of row and picked the row after the edge.
-
 Layout units
 ------------
 
@@ -338,41 +309,6 @@ the RTL of ``f5b42a8``.
      - equivalent, x as don't-care
      - passed
 
-At revision ``f7ad304``, where the RAM wrappers first held the last word
-read, ``nel_hdr`` missed setup at the WC corner by 84.4 ps. The failing path
-started at the input port ``win_addr[37]`` and ended at the bit reader's
-``u_bits.raw_reg[35]``. Of the time after the 650 ps input delay, 17 buffers
-that the hold repair placed on the path took 566 ps and 37 logic cells took
-1,325 ps. The bit reader now registers the window before any logic
-(``doc/microarchitecture.rst``), so the hold buffers of the window ports sit
-on paths with no logic behind them. At ``42023f6`` the latest path runs from
-the input port ``nu_end`` through the sequencer's check of the unit's end to
-the bit reader's ``u_bits.lz_reg``, and the unit meets setup by 83.2 ps.
-
-At ``624877e``, where the sequencer also notes a unit cut by a read error,
-``nel_hdr`` missed setup at the WC corner by 6.5 ps on the same path: the
-input port ``nu_end[1]``, a ripple comparison of 17 cells against
-``head_end_reg`` (733 ps), the start of the bit reader, 8 hold buffers
-(224 ps) and its leading-zero count into ``u_bits.lz_reg[0]``. The sequencer
-now registers the unit's end at its port and compares it a cycle later, and
-at ``f125eb9`` the unit meets setup by 164.3 ps with 57,650 cells.
-
-The hold buffers of ``nel_hdr`` grew from 6,418 at ``774ced1`` to 13,755 at
-``f7ad304``, and the layout at ``42023f6`` holds 15,208. The paths that start
-at the hold registers do not explain this. They meet hold with 28.4 ps to
-spare at the BC corner, and only about 460 of the buffers lie within six
-cells of them. The cause is the clock tree. A layout of ``42023f6`` with the
-hold registers taken out of a copy of the wrappers has 6,041 clock sinks
-against 6,364, and clock tree synthesis built it with 438 leaf buffers and 8
-levels against 260 and 9, and reported a latency of 317 to 354 ps against
-399 to 433 ps. Input ports reach 5,452 timing endpoints through logic, each
-with a minimum input delay of only 50 ps, so the hold delay that each of
-those paths needs grows with the whole latency. The hold repair found 3,682
-endpoints with hold violations instead of 1,118, and the layout holds 15,208
-hold buffers instead of 9,460. On a path from an input port, each of them
-costs about 33 ps of setup time at the WC corner (566 ps for 17 on the path
-that failed).
-
 Gate level
 ----------
 
@@ -395,13 +331,6 @@ clock by 6 ps by the synthesis estimate.
    * - ``make gate_natural``
      - top-level test ``natural`` on the set ``gate``, 760 record words compared with the model
      - 13569 passed, 0 failed
-
-At revision ``920151a`` the netlist stopped after reading the picture table,
-because the descriptor reader compared the word count against the sum of two
-table lengths that had no reset before it loaded them. Simulation of the RTL
-took that unknown comparison as false, while the netlist carried it into the
-sequencer's state. The descriptor reader of ``774ced1`` and later compares
-only once both lengths are loaded.
 
 Not run
 =======
