@@ -29,6 +29,12 @@ GOP = (
 )
 GOP_MAIN10 = (("208x120_wpp_s2", "208x120", "ctu=32:wpp=1:slices=2"),)
 
+# Default-GOP streams of one CTB size each, one slice per picture, measured by make perf
+GOP_CTB = {
+    "natural_gop16": (("208x120_ctb16", "208x120", "ctu=16"),),
+    "natural_gop32": (("208x120_ctb32", "208x120", "ctu=32"),),
+}
+
 VCL_TYPES = set(range(0, 10)) | set(range(16, 22))
 AU_START_TYPES = set(range(32, 36)) | {39} | set(range(41, 45)) | set(range(48, 56))
 ERRORS_OK = {0}
@@ -530,7 +536,8 @@ def make_aggregate(args, gop=False):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("set", choices=("natural", "natural_wpp", "natural_gop",
-                                        "natural_gop_main10", "perf", "damaged", "rewrite",
+                                        "natural_gop_main10", "natural_gop16", "natural_gop32",
+                                        "perf", "damaged", "rewrite",
                                         "ring", "large", "gop_large", "aggregate", "gop_aggregate",
                                         "encoder", "limits_large", "limits_small", "gate",
                                         "entry_small", "entry_large", "entry_damaged_small",
@@ -554,6 +561,8 @@ def main():
         make_natural(args, NATURAL_WPP)
     elif args.set == "natural_gop":
         make_natural(args, GOP, gop=True)
+    elif args.set in GOP_CTB:
+        make_natural(args, GOP_CTB[args.set], gop=True)
     elif args.set == "natural_gop_main10":
         args.bitdepth = 10
         make_natural(args, GOP_MAIN10, gop=True)

@@ -290,13 +290,16 @@ module nel_tb;
   endtask
 
   function automatic real bins_target_of(string label);
-    if (label == "q22" || label == "gop_q22") return 1.0;
-    if (label == "q37" || label == "gop_q37") return 0.8;
+    if (label == "q22" || label == "gop_q22" || label == "gop16_q22" || label == "gop32_q22")
+      return 1.0;
+    if (label == "q37" || label == "gop_q37" || label == "gop16_q37" || label == "gop32_q37")
+      return 0.8;
     return 0.0;
   endfunction
 
   function automatic real stall_target_of(string label);
-    if (label == "q22" || label == "gop_q22") return 0.10;
+    if (label == "q22" || label == "gop_q22" || label == "gop16_q22" || label == "gop32_q22")
+      return 0.10;
     return 0.0;
   endfunction
 
@@ -307,6 +310,8 @@ module nel_tb;
     end
     return job.name;
   endfunction
+
+  localparam int STALL_ROWS = 12;
 
   // Run the jobs of each source on their own and report each, then the whole set
   task automatic run_per_source(nel_job jobs[$]);
@@ -319,8 +324,11 @@ module nel_tb;
     foreach (sources[s]) begin
       nel_job part[$];
       foreach (jobs[i]) if (source_of(jobs[i]) == sources[s]) part.push_back(jobs[i]);
+      longint unsigned busy_before = set_busy;
+      longint unsigned stall_before = set_pf_stall;
       $display("test %s: %0d jobs of source %s", test_name, part.size(), sources[s]);
       regs.write(REG_CNT_CLEAR, 32'h1);
+      nel_stall_pkg::clear();
       driver.total_bins = 0;
       driver.total_cycles = 0;
       driver.total_rec_bytes = 0;
@@ -330,6 +338,13 @@ module nel_tb;
       end
       driver.run(part);
       report_perf({set_name, " ", sources[s]}, bins_target_of(set_name), stall_target_of(set_name));
+
+      // Break the source's prefetch stalls down by syntax point
+      check(nel_stall_pkg::stall_total + nel_stall_pkg::open_total == set_pf_stall - stall_before,
+            $sformatf("stall monitor counts %0d stalls of source %s, counters %0d",
+                      nel_stall_pkg::stall_total + nel_stall_pkg::open_total, sources[s],
+                      set_pf_stall - stall_before));
+      nel_stall_pkg::report({set_name, " ", sources[s]}, set_busy - busy_before, STALL_ROWS);
     end
     report_set(set_name, bins_target_of(set_name), stall_target_of(set_name));
   endtask

@@ -31,6 +31,12 @@ $(TB_STREAMS)/wpp_q%.txt: $(TB_SCRIPT) $(NELMODEL)
 $(TB_STREAMS)/gop_q%.txt: $(TB_SCRIPT) $(NELMODEL)
 	$(PYTHON) $(TB_SCRIPT) natural_gop --qp $* --frames 8 --out $(TB_STREAMS)/gop --model $(NELMODEL) --manifest $@
 
+$(TB_STREAMS)/gop16_q%.txt: $(TB_SCRIPT) $(NELMODEL)
+	$(PYTHON) $(TB_SCRIPT) natural_gop16 --qp $* --frames 8 --out $(TB_STREAMS)/gop --model $(NELMODEL) --manifest $@
+
+$(TB_STREAMS)/gop32_q%.txt: $(TB_SCRIPT) $(NELMODEL)
+	$(PYTHON) $(TB_SCRIPT) natural_gop32 --qp $* --frames 8 --out $(TB_STREAMS)/gop --model $(NELMODEL) --manifest $@
+
 $(TB_STREAMS)/gop_main10.txt: $(TB_SCRIPT) $(NELMODEL)
 	$(PYTHON) $(TB_SCRIPT) natural_gop_main10 --frames 8 --out $(TB_STREAMS)/gop --model $(NELMODEL) --manifest $@
 
@@ -195,13 +201,18 @@ print-top-known:
 
 UNIT_TESTS += test_top
 
-# Measurements: natural QP 22 and QP 37 sets, intra and default GOP, each source on its own, on
-# the small build, and the aggregate of the intra and default-GOP sets on the large build
+# Measurements: natural QP 22 and QP 37 sets, intra and default GOP (mixed CTB sizes, and CTB 16
+# and 32 alone), each source on its own, on the small build, and the aggregate of the intra and
+# default-GOP sets on the large build
 PERF_TABLE := \
   perf_q22:small:natural:perf_q22:+SET=q22;+PER_SOURCE \
   perf_q37:small:natural:perf_q37:+SET=q37;+PER_SOURCE \
   perf_gop_q22:small:natural:gop_q22:+SET=gop_q22;+PER_SOURCE \
   perf_gop_q37:small:natural:gop_q37:+SET=gop_q37;+PER_SOURCE \
+  perf_gop16_q22:small:natural:gop16_q22:+SET=gop16_q22;+PER_SOURCE \
+  perf_gop16_q37:small:natural:gop16_q37:+SET=gop16_q37;+PER_SOURCE \
+  perf_gop32_q22:small:natural:gop32_q22:+SET=gop32_q22;+PER_SOURCE \
+  perf_gop32_q37:small:natural:gop32_q37:+SET=gop32_q37;+PER_SOURCE \
   aggregate:large:aggregate:aggregate: \
   gop_aggregate:large:aggregate:gop_aggregate:+SET=gop_aggregate
 PERF_NAMES := $(foreach e,$(PERF_TABLE),$(firstword $(subst :, ,$(e))))

@@ -479,6 +479,7 @@ module tb_eng_model;
   localparam real PERF_MIN_RATE[PERF_SETS] = '{1.0, 0.8};
   localparam bit PERF_PF_TARGET[PERF_SETS] = '{1'b1, 1'b0};
   localparam real PERF_MAX_PF_SHARE = 0.10;
+  localparam int STALL_ROWS = 12;
   longint set_busy[PERF_SETS];
   longint set_bins[PERF_SETS];
   longint set_pf[PERF_SETS];
@@ -702,6 +703,7 @@ module tb_eng_model;
     close_count = 0;
     done_count = 0;
     timeout = 200000 + 40 * model_bins;
+    nel_stall_pkg::clear();
 
     // Dispatch every picture as soon as the engine takes it
     fork
@@ -842,6 +844,15 @@ module tb_eng_model;
         none_reason[`NEL_STALL_HANDOFF] - start_none[`NEL_STALL_HANDOFF],
         none_reason[`NEL_STALL_RECORD] - start_none[`NEL_STALL_RECORD],
         none_reason[7] - start_none[7], byp_cycles - start_byp, init_cycles - start_init);
+
+    // Break the prefetch stalls down by syntax point
+    check(nel_stall_pkg::stall_total + nel_stall_pkg::open_total == count_pf - start_pf, $sformatf(
+          "%s: stall monitor counts %0d stalls, counter %0d",
+          name,
+          nel_stall_pkg::stall_total + nel_stall_pkg::open_total,
+          count_pf - start_pf
+          ));
+    if (set >= 0) nel_stall_pkg::report(name, busy, STALL_ROWS);
     if (startup_mode) begin
       $display("startup: %s pictures %s", name, startup_text(pic_startup, pic_first));
     end

@@ -27,7 +27,7 @@ ENG_MODEL_RTL := $(wildcard rtl/common/macros/*.v) rtl/common/nel_ram_hold.v rtl
   $(ENG_SEQ_PARTS) rtl/eng/nel_eng.v
 ENG_MODEL_DV := dv/checkers/nel_fifo_chk.sv dv/checkers/nel_nal_chk.sv dv/checkers/nel_bin_chk.sv \
   dv/checkers/nel_ctu_chk.sv dv/checkers/nel_res_chk.sv dv/checkers/nel_res_byp_chk.sv \
-  dv/checkers/nel_eng_chk.sv \
+  dv/checkers/nel_eng_chk.sv dv/checkers/nel_stall_mon.sv \
   dv/unit/eng/tb_eng_model.sv
 
 # Natural streams: name, source, size, libx265 parameters, pictures (2 unless given), pixel format
@@ -51,6 +51,18 @@ ENG_MODEL_NATURAL := \
   mand208_q37_gop~mandelbrot~208x120~qp=37~8 \
   noise208_q22_gop~noise~208x120~qp=22~8 \
   noise208_q37_gop~noise~208x120~qp=37~8 \
+  tsrc208c16_q22_gop~testsrc2~208x120~qp=22:ctu=16~8 \
+  tsrc208c16_q37_gop~testsrc2~208x120~qp=37:ctu=16~8 \
+  mand208c16_q22_gop~mandelbrot~208x120~qp=22:ctu=16~8 \
+  mand208c16_q37_gop~mandelbrot~208x120~qp=37:ctu=16~8 \
+  noise208c16_q22_gop~noise~208x120~qp=22:ctu=16~8 \
+  noise208c16_q37_gop~noise~208x120~qp=37:ctu=16~8 \
+  tsrc208c32_q22_gop~testsrc2~208x120~qp=22:ctu=32~8 \
+  tsrc208c32_q37_gop~testsrc2~208x120~qp=37:ctu=32~8 \
+  mand208c32_q22_gop~mandelbrot~208x120~qp=22:ctu=32~8 \
+  mand208c32_q37_gop~mandelbrot~208x120~qp=37:ctu=32~8 \
+  noise208c32_q22_gop~noise~208x120~qp=22:ctu=32~8 \
+  noise208c32_q37_gop~noise~208x120~qp=37:ctu=32~8 \
   tsrc208_q22_gop_tools~testsrc2~208x120~qp=22:amp=1:rect=1:max-merge=5:ref=3:b-intra=1~8 \
   mand208_q22_gop_b10~mandelbrot~208x120~qp=22~8~yuv420p10le
 
