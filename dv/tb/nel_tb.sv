@@ -323,9 +323,9 @@ module nel_tb;
     end
     foreach (sources[s]) begin
       nel_job part[$];
-      foreach (jobs[i]) if (source_of(jobs[i]) == sources[s]) part.push_back(jobs[i]);
       longint unsigned busy_before = set_busy;
       longint unsigned stall_before = set_pf_stall;
+      foreach (jobs[i]) if (source_of(jobs[i]) == sources[s]) part.push_back(jobs[i]);
       $display("test %s: %0d jobs of source %s", test_name, part.size(), sources[s]);
       regs.write(REG_CNT_CLEAR, 32'h1);
       nel_stall_pkg::clear();
