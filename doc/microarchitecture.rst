@@ -551,6 +551,22 @@ cycles but no stall. The wait for a segment's first bitstream bytes falls
 inside the segment, where ``INIT`` or the first bin waits for bits, so it is
 counted as a feed stall.
 
+The testbenches break ``cnt_pf_stall`` down by syntax point with a monitor
+bound into every ``nel_eng`` (``dv/checkers/nel_stall_mon.sv``), so the
+design carries no counter for it. For each counted cycle the monitor takes
+the reason of the ``NONE`` in S2 and the syntax point it sits at: the owner
+of the operation, taken when S2 was loaded, and that owner's phase
+register, with the phase of the transform tree, intra or prediction unit
+sub-FSM when the coding-tree phase names one. The cycles of a run of
+``NONE`` operations are filed once the next real operation reaches S2,
+each under its reason, the point of the operation before the run, its own
+point and the point of the operation after the run. An entry such as
+``HANDOFF, after res signs and levels, in res return, before ctu cbf_luma``
+therefore names the request that could not be presented in time. The
+engine test and ``make perf`` print the twelve largest entries of each
+target stream or source and check that the monitor's total equals the
+counter's.
+
 ``INIT`` starts ``nel_ctx_init``, which looks up 8 init values per cycle
 from its constant table (H.265 Tables 9-5 to 9-37, in the ``NEL_CTX_*``
 layout) and computes their states in the next cycle, so all 154 contexts
@@ -614,7 +630,13 @@ Owner handoff and records
 vertical), ``tb_ts_allowed``, ``tb_bypass`` (``cu_transquant_bypass_flag``)
 and ``tb_sdh`` (sign data hiding enabled). The handoff costs one ``NONE``
 cycle with reason ``HANDOFF``, and so does the return, signalled by
-``tb_done``. With the parameter ``TAIL_OVERLAP`` set to 1, ``nel_res`` may still be
+``tb_done``. When another block of the same transform unit follows and the
+record queue of ``nel_ctu`` is empty, ``nel_ctu`` raises ``tb_valid`` in the
+``tb_done`` cycle itself and keeps ``owner_res`` high, so the return cycle
+is also the handoff of the next block. ``nel_res`` takes the ``tb_`` fields
+only in the cycle of ``tb_valid``, which lets ``nel_ctu`` load the fields
+of the next block of the unit two cycles after each handoff and keep them
+stable from then on. With the parameter ``TAIL_OVERLAP`` set to 1, ``nel_res`` may still be
 writing the coefficient records of the block after it returns, and it holds
 ``res_rec_busy`` high until the last of them has been written. While
 ``res_rec_busy`` is high, ``nel_eng`` must drive ``rec_afull`` high toward
@@ -640,7 +662,8 @@ is already high, and ``nel_res`` presents its first operation
 the ``tb_`` fields, which are registers of ``nel_ctu``. After its last bin
 ``nel_res`` presents ``NONE`` with reason ``HANDOFF`` at once. In the cycle
 where that operation is in S2, ``tb_done`` is high and ``nel_ctu`` presents
-the candidates. With ``TAIL_OVERLAP`` at 1 the record writer finishes the
+the candidates, unless it hands the next block over in that cycle, when
+``nel_res`` presents the first operation of that block instead. With ``TAIL_OVERLAP`` at 1 the record writer finishes the
 block's records in the following cycles, overlapped with the syntax of
 ``nel_ctu`` and with the next block. With ``TAIL_OVERLAP`` at 0 the block
 waits for its records in the ``TAIL`` phase first.
@@ -887,7 +910,9 @@ cycles from ``tb_valid`` to ``tb_done`` and the ``NONE`` cycles by reason.
      - 642
 
 The two ``HANDOFF`` cycles and the ``PREFETCH`` cycle after the last
-position are the fixed cost of a block.
+position are the fixed cost of a block in this harness. In the engine a
+block that follows another block of the same transform unit has one
+``HANDOFF`` cycle fewer.
 
 ``make test_res_random`` replays ten streams of the reference model's
 random-syntax encoder through the same harness, with dense coefficients
@@ -1020,18 +1045,24 @@ flag is read in the cycle it is written. The line buffer word of a CTU is
 read in the CTU's first cycle and written back in its last one, and these
 two never fall in the same cycle.
 
-Every CTU starts with two ``NONE`` cycles (line buffer read and latch) and
-a third one that writes the CTU record, and ends with one that writes the
-line buffer. The intra CU record is pushed by ``nel_ctu_intra`` in the
-first cycle in which its modes are derived and the queue has room, while
-the transform tree is already decoding. Until then every candidate that
+Every CTU starts with two ``NONE`` cycles (line buffer read and latch).
+The line buffer word is written back in the cycle in which
+``end_of_slice_segment_flag`` fires, so the last operation of the CTU goes
+straight to that flag. The CTU record, with its SAO words, is pushed in the
+cycle after the last SAO bin, under the root ``split_cu_flag``, which pushes
+no record itself. That needs the CTU to lie wholly inside the picture, a
+CTB larger than the smallest CU and at most 4 words in the queue when SAO
+ends. Otherwise, and when the slice has no SAO, a ``NONE`` cycle after the
+SAO syntax writes the CTU record. The intra CU record is pushed by
+``nel_ctu_intra`` in the first cycle in which its modes are derived and the
+queue has room, while the transform tree is already decoding. Until then every candidate that
 pushes a record word is replaced by a stall, so the CU record precedes the
 TU records. The skip CU record is pushed at the edge of its last bin. The
 inter CU record and the first PU record are pushed at the edge of
 ``rqt_root_cbf``, or of the last bin of a ``PART_2Nx2N`` merge PU, which
 has no ``rqt_root_cbf``. Each further PU record takes one ``NONE`` cycle
-with reason ``RECORD``. Every coded transform block costs the two
-``HANDOFF`` cycles. ``nel_res`` must not write a record in the cycle
+with reason ``RECORD``. Every coded transform block costs two ``HANDOFF``
+cycles, or one when it follows another block of the same transform unit. ``nel_res`` must not write a record in the cycle
 ``tb_valid`` is high, because the TU record leaves the queue in that
 cycle. A candidate whose firing would push more words than the queue can
 take is replaced by ``NONE`` with reason ``RECORD``, and the operation is
