@@ -682,6 +682,7 @@ module nel_ctu #(
   wire node_inside;
   wire node_fits;
   wire [2:0] stall_need;
+  wire rec_pend_reg;
   wire [4:0] room;
 
   nel_ctu_cand u_cand (
@@ -743,6 +744,7 @@ module nel_ctu #(
       .sao_c0_op        (sao_c0_op),
       .sao_c0_ctx       (sao_c0_ctx),
       .sao_c0_n         (sao_c0_n),
+      .rec_pend         (rec_pend_reg),
       .sao_c0_exit      (sao_c0_exit),
       .sao_c1_op        (sao_c1_op),
       .sao_c1_ctx       (sao_c1_ctx),
@@ -917,6 +919,7 @@ module nel_ctu #(
       .room                  (room),
       .phase_reg             (phase_reg),
       .stall_reg             (stall_reg),
+      .rec_pend_reg          (rec_pend_reg),
       .first_seg_reg         (first_seg_reg),
       .sub_start_reg         (sub_start_reg),
       .ctxop_reg             (ctxop_reg),

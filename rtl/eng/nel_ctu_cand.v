@@ -60,6 +60,7 @@ module nel_ctu_cand (
     input  wire [     `NEL_OP_W-1:0] sao_c0_op,
     input  wire [    `NEL_CTX_W-1:0] sao_c0_ctx,
     input  wire [               2:0] sao_c0_n,
+    input  wire                      rec_pend,
     input  wire                      sao_c0_exit,
     input  wire [     `NEL_OP_W-1:0] sao_c1_op,
     input  wire [    `NEL_CTX_W-1:0] sao_c1_ctx,
@@ -185,6 +186,10 @@ module nel_ctu_cand (
   wire qt1_skip;
   wire [1:0] qt1_pidx;
 
+  wire wpp_save = entropy_sync && second_in_row;
+  wire root_split;
+  wire [`NEL_CTX_W-1:0] root_split_ctx;
+
   nel_ctu_cand_qt u_qt (
       .pic_width        (pic_width),
       .pic_height       (pic_height),
@@ -209,6 +214,7 @@ module nel_ctu_cand (
       .rec_last_pu      (rec_last_pu),
       .max_merge_reg    (max_merge_reg),
       .slice_intra      (slice_intra),
+      .wpp_save         (wpp_save),
       .rec_count        (rec_count),
       .ctb_x            (ctb_x),
       .ctb_y            (ctb_y),
@@ -288,7 +294,9 @@ module nel_ctu_cand (
       .qn_z             (qn_z),
       .qn_log2          (qn_log2),
       .node_inside      (node_inside),
-      .node_fits        (node_fits)
+      .node_fits        (node_fits),
+      .root_split       (root_split),
+      .root_split_ctx   (root_split_ctx)
   );
 
   // Candidate descriptors for both bin values
@@ -312,6 +320,24 @@ module nel_ctu_cand (
       end
     end
   end
+
+  // Leave SAO straight for the root split_cu_flag when the CTU lies inside the picture and the
+  // queue can take the CTU record in the next cycle, which pushes it under that flag
+  wire root_direct = root_split && (rec_count <= 4'd4);
+
+  task t_sao_exit;
+    input integer b;
+    begin
+      if (root_direct) begin
+        t_set(b, PH_SPLIT, `NEL_OP_REG, root_split_ctx, 3'd0, 3'd0);
+        d_node[b]  = 1'b1;
+        d_qz[b]    = 6'd0;
+        d_qlog2[b] = log2_ctb;
+      end else begin
+        t_set(b, PH_CTUREC, `NEL_OP_NONE, 8'd0, `NEL_STALL_PREFETCH, 3'd0);
+      end
+    end
+  endtask
 
   task t_after_ctx;
     input integer b;
@@ -359,7 +385,9 @@ module nel_ctu_cand (
   reg [2:0] push_now;
   always @(*) begin
     push_now = in_push_now | tt_push_now;
-    if (!stall_reg) begin
+    if (rec_pend) begin
+      push_now = 3'd4;
+    end else if (!stall_reg) begin
       case (phase_reg)
         PH_EOS, PH_SUBSET: push_now = 3'd1;
         PH_CTUREC: push_now = 3'd4;
@@ -412,12 +440,12 @@ module nel_ctu_cand (
         t_after_ctx(0, sao_luma_reg || sao_chroma_reg, sao_first_op, sao_first_ctx, sao_first_n);
         PH_SAO: begin
           if (sao_c0_exit) begin
-            t_set(0, PH_CTUREC, `NEL_OP_NONE, 8'd0, `NEL_STALL_PREFETCH, 3'd0);
+            t_sao_exit(0);
           end else begin
             t_set(0, PH_SAO, sao_c0_op, sao_c0_ctx, sao_c0_n, 3'd0);
           end
           if (sao_c1_exit) begin
-            t_set(1, PH_CTUREC, `NEL_OP_NONE, 8'd0, `NEL_STALL_PREFETCH, 3'd0);
+            t_sao_exit(1);
           end else begin
             t_set(1, PH_SAO, sao_c1_op, sao_c1_ctx, sao_c1_n, 3'd0);
           end
@@ -456,7 +484,7 @@ module nel_ctu_cand (
           d_pidx[1] = qt1_pidx;
         end
         PH_CTU_END: begin
-          if (entropy_sync && second_in_row) begin
+          if (wpp_save) begin
             t_set(0, PH_WPPSAVE, `NEL_OP_WPP_SAVE, 8'd0, 3'd0, 3'd0);
           end else begin
             t_set(0, PH_EOS, `NEL_OP_TRM, `NEL_TRM_EOS, 3'd0, 3'd1);

@@ -25,6 +25,7 @@ module nel_ctu_cand_qt (
     input  wire                      rec_last_pu,
     input  wire [               2:0] max_merge_reg,
     input  wire                      slice_intra,
+    input  wire                      wpp_save,
     input  wire [               3:0] rec_count,
     input  wire [`NEL_CTB_COL_W-1:0] ctb_x,
     input  wire [               8:0] ctb_y,
@@ -104,7 +105,9 @@ module nel_ctu_cand_qt (
     output reg  [               5:0] qn_z,
     output reg  [               2:0] qn_log2,
     output wire                      node_inside,
-    output wire                      node_fits
+    output wire                      node_fits,
+    output wire                      root_split,
+    output wire [    `NEL_CTX_W-1:0] root_split_ctx
 );
 
   `include "nel_ctu_phase.vh"
@@ -190,6 +193,12 @@ module nel_ctu_cand_qt (
       split_ctx = `NEL_CTX_SPLIT_CU + {7'd0, cond_l} + {7'd0, cond_a};
     end
   endfunction
+
+  // Root node of the CTU when it starts with split_cu_flag
+  assign root_split = node_fits8(6'd0, log2_ctb, rem_w8, rem_h8) && (log2_ctb > log2_min_cb);
+  assign root_split_ctx = split_ctx(
+      3'd0, 3'd0, 3'd0, left_depth, above_depth, left_avail, up_avail
+  );
 
   // cu_skip_flag context from left and above skip flags
   function [7:0] skip_ctx;
@@ -383,8 +392,10 @@ module nel_ctu_cand_qt (
     input integer b;
     input [PIC_W-1:0] fields;
     begin
-      if (k_qn_wrap) begin
-        t_set(b, PH_CTU_END, `NEL_OP_NONE, 8'd0, `NEL_STALL_PREFETCH, 3'd0);
+      if (k_qn_wrap && wpp_save) begin
+        t_set(b, PH_WPPSAVE, `NEL_OP_WPP_SAVE, 8'd0, 3'd0, 3'd0);
+      end else if (k_qn_wrap) begin
+        t_set(b, PH_EOS, `NEL_OP_TRM, `NEL_TRM_EOS, 3'd0, 3'd1);
       end else begin
         t_node(b, fields, k_qn_z, k_qn_log2);
       end

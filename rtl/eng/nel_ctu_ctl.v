@@ -80,6 +80,7 @@ module nel_ctu_ctl (
     input  wire [          4:0] room,
     output reg  [          4:0] phase_reg,
     output reg                  stall_reg,
+    output reg                  rec_pend_reg,
     output reg                  first_seg_reg,
     output reg                  sub_start_reg,
     output reg  [`NEL_OP_W-1:0] ctxop_reg,
@@ -157,6 +158,7 @@ module nel_ctu_ctl (
   reg pu_skip_next;
   reg [1:0] rec_idx_reg;
   reg [1:0] rec_idx_next;
+  reg rec_pend_next;
 
   // Partition counts and the inter_pred_idc size rule of H.265 9.3.4.2.2
   wire [2:0] pu_count = (cu_part_reg == 3'd0) ? 3'd1 : (cu_part_reg == 3'd3) ? 3'd4 : 3'd2;
@@ -176,6 +178,7 @@ module nel_ctu_ctl (
   wire [1:0] sao_nwords = {1'b0, sao_present[0]} + {1'b0, sao_present[1]} + {1'b0, sao_present[2]};
   reg [63:0] word_ctu;
   reg [63:0] word_end;
+  reg [4*65-1:0] ctu_rec_words;
   always @(*) begin
     word_ctu        = sao_word0;
     word_ctu[7:0]   = `NEL_REC_CTU;
@@ -185,6 +188,20 @@ module nel_ctu_ctl (
     word_end        = 64'd0;
     word_end[7:0]   = `NEL_REC_CTU_END;
     word_end[37:20] = ctb_rs;
+  end
+
+  // CTU record with its SAO words
+  always @(*) begin
+    ctu_rec_words[0*65+:65] = {sao_nwords == 2'd0, word_ctu};
+    ctu_rec_words[1*65+:65] = {
+      sao_nwords == 2'd1,
+      sao_present[0] ? sao_words[63:0] : sao_present[1] ? sao_words[127:64] : sao_words[191:128]
+    };
+    ctu_rec_words[2*65+:65] = {
+      sao_nwords == 2'd2,
+      (sao_present[0] && sao_present[1]) ? sao_words[127:64] : sao_words[191:128]
+    };
+    ctu_rec_words[3*65+:65] = {1'b1, sao_words[191:128]};
   end
 
   // Coding unit records of skipped and inter coding units
@@ -234,6 +251,7 @@ module nel_ctu_ctl (
     pu_idx_next     = pu_idx_reg;
     pu_skip_next    = pu_skip_reg;
     rec_idx_next    = rec_idx_reg;
+    rec_pend_next   = 1'b0;
     skip_write      = 1'b0;
     inter_fill      = 1'b0;
     pu_enter        = 1'b0;
@@ -264,6 +282,12 @@ module nel_ctu_ctl (
       push_data[64:0] = tt_push_word;
     end
 
+    // Push the CTU record under the root split_cu_flag, which pushes nothing itself
+    if (rec_pend_reg) begin
+      push_n    = 3'd1 + {1'b0, sao_nwords};
+      push_data = ctu_rec_words;
+    end
+
     if (step) begin
       if (stall_reg) begin
         stall_next = ({2'b00, stall_need} > room) || cu_blocks;
@@ -283,18 +307,8 @@ module nel_ctu_ctl (
           end
           PH_CTUREC: begin
             if (phase_next != PH_CTUREC) begin
-              push_n = 3'd1 + {1'b0, sao_nwords};
-              push_data[0*65+:65] = {sao_nwords == 2'd0, word_ctu};
-              push_data[1*65+:65] = {
-                sao_nwords == 2'd1,
-                sao_present[0] ? sao_words[63:0] :
-                                       sao_present[1] ? sao_words[127:64] : sao_words[191:128]
-              };
-              push_data[2*65+:65] = {
-                sao_nwords == 2'd2,
-                (sao_present[0] && sao_present[1]) ? sao_words[127:64] : sao_words[191:128]
-              };
-              push_data[3*65+:65] = {1'b1, sao_words[191:128]};
+              push_n    = 3'd1 + {1'b0, sao_nwords};
+              push_data = ctu_rec_words;
             end
           end
           PH_QT_NODE: begin
@@ -310,6 +324,7 @@ module nel_ctu_ctl (
             end
             qg_reset = !cu_qp_delta_enabled || (q_log2_next >= log2_qg);
           end
+          PH_SAO:       rec_pend_next = phase_next == PH_SPLIT;
           PH_TQB:       cu_tqb_next = sel;
           PH_PART:      cu_nxn_next = !sel;
           PH_TT: begin
@@ -372,8 +387,8 @@ module nel_ctu_ctl (
             push_data[0*65+:65] = {!pu_w1_on, pu_w0};
             push_data[1*65+:65] = {1'b1, pu_w1};
           end
-          PH_CTU_END:   lb_write = 1'b1;
           PH_EOS: begin
+            lb_write = 1'b1;
             if (sel || !(last_in_pic || reaches_limit || subset_after)) begin
               push_n              = 3'd1;
               push_data[0*65+:65] = {1'b1, word_end};
@@ -435,8 +450,9 @@ module nel_ctu_ctl (
       stall_next     = 1'b0;
     end
     if (abort) begin
-      phase_next = PH_IDLE;
-      stall_next = 1'b0;
+      phase_next    = PH_IDLE;
+      stall_next    = 1'b0;
+      rec_pend_next = 1'b0;
     end
   end
 
@@ -461,6 +477,7 @@ module nel_ctu_ctl (
       pu_idx_reg    <= 2'd0;
       pu_skip_reg   <= 1'b0;
       rec_idx_reg   <= 2'd0;
+      rec_pend_reg  <= 1'b0;
     end else begin
       phase_reg     <= phase_next;
       stall_reg     <= stall_next;
@@ -481,6 +498,7 @@ module nel_ctu_ctl (
       pu_idx_reg    <= pu_idx_next;
       pu_skip_reg   <= pu_skip_next;
       rec_idx_reg   <= rec_idx_next;
+      rec_pend_reg  <= rec_pend_next;
     end
   end
 
