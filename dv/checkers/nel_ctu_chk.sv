@@ -119,8 +119,10 @@ module nel_ctu_chk (
   a_tb_valid_owner :
   assert property (@(posedge clk) disable iff (!rst_n || abort) tb_valid |-> owner_res);
 
+  // The fields of the next block are loaded two cycles after a handoff
   a_tb_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) (owner_res && !tb_valid) |->
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   (owner_res && !tb_valid && !$past(tb_valid) && !$past(tb_valid, 2)) |->
                    ($stable(
       tb_log2
   ) && $stable(

@@ -94,7 +94,8 @@ module nel_res_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) tb_done |-> (phase_reg == P_RET));
 
   a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_valid |-> (phase_reg == P_IDLE));
+  assert property (@(posedge clk) disable iff (!rst_n) tb_valid |->
+                   ((phase_reg == P_IDLE) || (phase_reg == P_RET)));
 
   a_err_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || abort) res_err |=> !res_err);

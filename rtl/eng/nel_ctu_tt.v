@@ -60,7 +60,7 @@ module nel_ctu_tt (
     output wire                  hold,
     output wire                  owner,
     input  wire                  tb_done,
-    output reg                   tb_valid,
+    output wire                  tb_valid,
     output reg  [           2:0] tb_log2,
     output reg  [           1:0] tb_cidx,
     output reg  [           1:0] tb_scan,
@@ -302,6 +302,15 @@ module nel_ctu_tt (
       mode_c
   ) : 2'd0);
 
+  // Next block of the transform unit handed over in the cycle the last one returns, once its
+  // fields have been loaded
+  wire [2:0] rest_mask = blk_mask_reg & ~(3'd1 << blk_cur_reg);
+  reg tb_valid_reg;
+  reg tb_next_reg;
+  wire hand_now = active && !stall && !abort && (phase_reg == TP_RES) && owner_reg && tb_done &&
+      tb_next_reg && (rest_mask != 3'd0) && (rec_left == 4'd0) && !cu_pending;
+  wire tb_load_next = (phase_reg == TP_RES) && owner_reg && !tb_valid;
+
   // State update at the edge where the operation in S2 fires
   wire fire = step && active && !stall;
   always @(*) begin
@@ -401,7 +410,7 @@ module nel_ctu_tt (
         end
         TP_RES: begin
           owner_next    = 1'b0;
-          blk_mask_next = blk_mask_reg & ~(3'd1 << blk_cur_reg);
+          blk_mask_next = rest_mask;
         end
         default:  ;
       endcase
@@ -419,6 +428,14 @@ module nel_ctu_tt (
         blk_cur_next = hand_blk;
         owner_next   = 1'b1;
       end
+    end
+
+    // Keep S1 for the residual unit, which takes the next block at once
+    if (hand_now) begin
+      phase_next    = TP_RES;
+      owner_next    = 1'b1;
+      blk_cur_next  = hand_blk;
+      blk_mask_next = rest_mask;
     end
 
     // Enter the tree at its root
@@ -483,10 +500,11 @@ module nel_ctu_tt (
     end
   end
 
-  // Residual handoff
+  // Residual handoff, with the fields of the next block loaded while the residual unit works
   always @(posedge clk) begin
     if (!rst_n) begin
-      tb_valid      <= 1'b0;
+      tb_valid_reg  <= 1'b0;
+      tb_next_reg   <= 1'b0;
       tb_log2       <= 3'd2;
       tb_cidx       <= 2'd0;
       tb_scan       <= 2'd0;
@@ -494,8 +512,9 @@ module nel_ctu_tt (
       tb_bypass     <= 1'b0;
       tb_sdh        <= 1'b0;
     end else begin
-      tb_valid <= fire && (phase_next == TP_HAND) && !abort;
-      if (fire && phase_next == TP_HAND) begin
+      tb_valid_reg <= fire && (phase_next == TP_HAND) && !abort;
+      tb_next_reg  <= tb_load_next || (tb_next_reg && !tb_valid);
+      if ((fire && (phase_next == TP_HAND)) || tb_load_next) begin
         tb_log2       <= hand_log2;
         tb_cidx       <= hand_blk;
         tb_scan       <= hand_scan;
@@ -510,6 +529,7 @@ module nel_ctu_tt (
                            ((phase_reg == TP_QP_EGP) && byp_done && (byp_val_un == 6'd5)));
   assign hold = owner_reg ? !(phase_reg == TP_HAND || tb_done) :
                             (active && phase_reg == TP_RES && !tb_done);
-  assign owner = owner_reg && !tb_done;
+  assign owner = owner_reg && !(tb_done && !hand_now);
+  assign tb_valid = tb_valid_reg || hand_now;
 
 endmodule

@@ -287,7 +287,7 @@ module nel_res #(
     end
 
     case (phase_reg)
-      P_IDLE: begin
+      P_IDLE, P_RET: begin
         if (tb_valid) begin
           log2_next = tb_log2;
           cidx_next = tb_cidx;
@@ -302,6 +302,8 @@ module nel_res #(
           if (!s2_fire) phase_next = P_START;
           else if (tb_ts_allowed) phase_next = P_TS;
           else phase_next = P_LASTX;
+        end else begin
+          phase_next = P_IDLE;
         end
       end
       P_START: begin
@@ -433,9 +435,6 @@ module nel_res #(
       end
       P_TAIL: begin
         if (s2_fire && rec_idle) phase_next = P_RET;
-      end
-      P_RET: begin
-        phase_next = P_IDLE;
       end
       default: begin
         phase_next = P_ERR;

@@ -151,7 +151,7 @@ module nel_res_cand (
     c0 = cand_none(STALL_HANDOFF);
     c1 = cand_none(STALL_HANDOFF);
     case (phase_reg)
-      P_IDLE: begin
+      P_IDLE, P_RET: begin
         c0 = cand_first(tb_ts_allowed, tb_log2, tb_cidx != 2'd0);
         c1 = c0;
       end
