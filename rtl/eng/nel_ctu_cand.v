@@ -327,12 +327,15 @@ module nel_ctu_cand (
 
   task t_sao_exit;
     input integer b;
+    input direct;
+    input [`NEL_CTX_W-1:0] split_ctx;
+    input [2:0] log2;
     begin
-      if (root_direct) begin
-        t_set(b, PH_SPLIT, `NEL_OP_REG, root_split_ctx, 3'd0, 3'd0);
+      if (direct) begin
+        t_set(b, PH_SPLIT, `NEL_OP_REG, split_ctx, 3'd0, 3'd0);
         d_node[b]  = 1'b1;
         d_qz[b]    = 6'd0;
-        d_qlog2[b] = log2_ctb;
+        d_qlog2[b] = log2;
       end else begin
         t_set(b, PH_CTUREC, `NEL_OP_NONE, 8'd0, `NEL_STALL_PREFETCH, 3'd0);
       end
@@ -440,12 +443,12 @@ module nel_ctu_cand (
         t_after_ctx(0, sao_luma_reg || sao_chroma_reg, sao_first_op, sao_first_ctx, sao_first_n);
         PH_SAO: begin
           if (sao_c0_exit) begin
-            t_sao_exit(0);
+            t_sao_exit(0, root_direct, root_split_ctx, log2_ctb);
           end else begin
             t_set(0, PH_SAO, sao_c0_op, sao_c0_ctx, sao_c0_n, 3'd0);
           end
           if (sao_c1_exit) begin
-            t_sao_exit(1);
+            t_sao_exit(1, root_direct, root_split_ctx, log2_ctb);
           end else begin
             t_set(1, PH_SAO, sao_c1_op, sao_c1_ctx, sao_c1_n, 3'd0);
           end

@@ -138,6 +138,7 @@ module nel_ctu_cand_qt (
   reg [ 3:0] k_rem_h8;
   reg        k_part_one;
   reg        k_qn_wrap;
+  reg        k_wpp_save;
   reg [ 5:0] k_qn_z;
   reg [ 2:0] k_qn_log2;
   reg [ 7:0] k_left_skip;
@@ -392,7 +393,7 @@ module nel_ctu_cand_qt (
     input integer b;
     input [PIC_W-1:0] fields;
     begin
-      if (k_qn_wrap && wpp_save) begin
+      if (k_qn_wrap && k_wpp_save) begin
         t_set(b, PH_WPPSAVE, `NEL_OP_WPP_SAVE, 8'd0, 3'd0, 3'd0);
       end else if (k_qn_wrap) begin
         t_set(b, PH_EOS, `NEL_OP_TRM, `NEL_TRM_EOS, 3'd0, 3'd1);
@@ -413,6 +414,7 @@ module nel_ctu_cand_qt (
     k_rem_h8      = rem_h8;
     k_part_one    = cu_part_reg == 3'd0;
     k_qn_wrap     = qn_wrap;
+    k_wpp_save    = wpp_save;
     k_qn_z        = qn_z;
     k_qn_log2     = qn_log2;
     k_left_skip   = left_skip;
