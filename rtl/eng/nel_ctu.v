@@ -629,6 +629,7 @@ module nel_ctu #(
   // Columns and rows of 8 samples of the CTU that lie inside the picture
   reg  [ 3:0] rem_w8_reg;
   reg  [ 3:0] rem_h8_reg;
+  reg         root_split_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [14:0] width_left = {1'b0, pic_width} - ({5'd0, ctb_x} << log2_ctb_reg);
   wire [14:0] height_left = {2'b00, pic_height} - ({6'd0, ctb_y} << log2_ctb_reg);
@@ -638,9 +639,12 @@ module nel_ctu #(
     if (!rst_n) begin
       rem_w8_reg <= 4'd0;
       rem_h8_reg <= 4'd0;
+      root_split_reg <= 1'b0;
     end else begin
       rem_w8_reg <= (width_left[14:3] >= {8'd0, ctb_size8}) ? ctb_size8 : width_left[6:3];
       rem_h8_reg <= (height_left[14:3] >= {8'd0, ctb_size8}) ? ctb_size8 : height_left[6:3];
+      root_split_reg <= (width_left[14:3] >= {8'd0, ctb_size8}) &&
+          (height_left[14:3] >= {8'd0, ctb_size8}) && (log2_ctb_reg > log2_min_cb_reg);
     end
   end
 
@@ -731,6 +735,7 @@ module nel_ctu #(
       .tr_avail         (tr_avail),
       .rem_w8           (rem_w8_reg),
       .rem_h8           (rem_h8_reg),
+      .root_split       (root_split_reg),
       .subset_after     (subset_after),
       .last_in_pic      (last_in_pic),
       .reaches_limit    (reaches_limit),

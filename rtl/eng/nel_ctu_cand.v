@@ -47,6 +47,7 @@ module nel_ctu_cand (
     input  wire                      tr_avail,
     input  wire [               3:0] rem_w8,
     input  wire [               3:0] rem_h8,
+    input  wire                      root_split,
     input  wire                      subset_after,
     input  wire                      last_in_pic,
     input  wire                      reaches_limit,
@@ -187,7 +188,6 @@ module nel_ctu_cand (
   wire [1:0] qt1_pidx;
 
   wire wpp_save = entropy_sync && second_in_row;
-  wire root_split;
   wire [`NEL_CTX_W-1:0] root_split_ctx;
 
   nel_ctu_cand_qt u_qt (
@@ -295,7 +295,6 @@ module nel_ctu_cand (
       .qn_log2          (qn_log2),
       .node_inside      (node_inside),
       .node_fits        (node_fits),
-      .root_split       (root_split),
       .root_split_ctx   (root_split_ctx)
   );
 

@@ -106,7 +106,6 @@ module nel_ctu_cand_qt (
     output reg  [               2:0] qn_log2,
     output wire                      node_inside,
     output wire                      node_fits,
-    output wire                      root_split,
     output wire [    `NEL_CTX_W-1:0] root_split_ctx
 );
 
@@ -195,8 +194,7 @@ module nel_ctu_cand_qt (
     end
   endfunction
 
-  // Root node of the CTU when it starts with split_cu_flag
-  assign root_split = node_fits8(6'd0, log2_ctb, rem_w8, rem_h8) && (log2_ctb > log2_min_cb);
+  // split_cu_flag context of the root node
   assign root_split_ctx = split_ctx(
       3'd0, 3'd0, 3'd0, left_depth, above_depth, left_avail, up_avail
   );

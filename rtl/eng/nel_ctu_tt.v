@@ -302,14 +302,15 @@ module nel_ctu_tt (
       mode_c
   ) : 2'd0);
 
-  // Next block of the transform unit handed over in the cycle the last one returns, once its
-  // fields have been loaded
+  // Next block of the transform unit handed over in the cycle the last one returns. Its fields
+  // are loaded while the residual unit works, and the record queue and pending CU record
+  // checked then, since neither changes while that unit owns S1.
   wire [2:0] rest_mask = blk_mask_reg & ~(3'd1 << blk_cur_reg);
   reg tb_valid_reg;
   reg tb_next_reg;
-  wire hand_now = active && !stall && !abort && (phase_reg == TP_RES) && owner_reg && tb_done &&
-      tb_next_reg && (rest_mask != 3'd0) && (rec_left == 4'd0) && !cu_pending;
   wire tb_load_next = (phase_reg == TP_RES) && owner_reg && !tb_valid;
+  wire hand_now = active && !stall && !abort && (phase_reg == TP_RES) && owner_reg && tb_done &&
+      tb_next_reg;
 
   // State update at the edge where the operation in S2 fires
   wire fire = step && active && !stall;
@@ -513,7 +514,7 @@ module nel_ctu_tt (
       tb_sdh        <= 1'b0;
     end else begin
       tb_valid_reg <= fire && (phase_next == TP_HAND) && !abort;
-      tb_next_reg  <= tb_load_next || (tb_next_reg && !tb_valid);
+      tb_next_reg  <= tb_load_next && (rest_mask != 3'd0) && (rec_left == 4'd0) && !cu_pending;
       if ((fire && (phase_next == TP_HAND)) || tb_load_next) begin
         tb_log2       <= hand_log2;
         tb_cidx       <= hand_blk;
