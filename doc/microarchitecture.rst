@@ -567,6 +567,46 @@ engine test and ``make perf`` print the twelve largest entries of each
 target stream or source and check that the monitor's total equals the
 counter's.
 
+The table gives the largest entries of the default-GOP mandelbrot stream
+with 16x16 CTBs at QP 22 (``mand208c16_q22_gop``, ``make
+test_eng_model``), before the CTU end, CTU record and back-to-back handoff
+changes (revision ``ba08401``) and after them (``3ba6c3a``). A dash marks
+an entry that is no longer among the twelve largest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stall
+     - before
+     - after
+   * - ``PREFETCH`` at the last position, after ``last_sig_coeff_y_prefix``, before ``sig_coeff_flag``
+     - 1,050
+     - 1,050
+   * - ``PREFETCH`` at the CTU start, line buffer read
+     - 768
+     - 768
+   * - ``PREFETCH`` at the CTU start, line buffer latch
+     - 768
+     - 768
+   * - ``PREFETCH`` at the CTU record, after SAO, before ``split_cu_flag``
+     - 728
+     - –
+   * - ``HANDOFF`` at the return of a block, before the next block of the transform unit
+     - 669
+     - 669
+   * - ``HANDOFF`` at the handoff of that next block
+     - 669
+     - –
+   * - ``HANDOFF`` at the handoff after ``cbf_luma``
+     - 661
+     - 661
+   * - ``PREFETCH`` at the CTU end, after ``merge_idx``
+     - 388
+     - –
+   * - all prefetch and handoff stalls
+     - 8,067 (11.7% of busy cycles)
+     - 5,939 (8.9%)
+
 ``INIT`` starts ``nel_ctx_init``, which looks up 8 init values per cycle
 from its constant table (H.265 Tables 9-5 to 9-37, in the ``NEL_CTX_*``
 layout) and computes their states in the next cycle, so all 154 contexts
