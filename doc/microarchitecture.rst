@@ -1088,7 +1088,8 @@ two never fall in the same cycle.
 Every CTU starts with two ``NONE`` cycles (line buffer read and latch).
 The line buffer word is written back in the cycle in which
 ``end_of_slice_segment_flag`` fires, so the last operation of the CTU goes
-straight to that flag. The CTU record, with its SAO words, is pushed in the
+straight to that flag. Only a CTU whose last node lies outside the picture
+passes through one more ``NONE`` cycle before it. The CTU record, with its SAO words, is pushed in the
 cycle after the last SAO bin, under the root ``split_cu_flag``, which pushes
 no record itself. That needs the CTU to lie wholly inside the picture, a
 CTB larger than the smallest CU and at most 4 words in the queue when SAO
