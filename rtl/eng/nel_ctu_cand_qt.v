@@ -25,6 +25,7 @@ module nel_ctu_cand_qt (
     input  wire                      rec_last_pu,
     input  wire [               2:0] max_merge_reg,
     input  wire                      slice_intra,
+    input  wire                      wpp_save,
     input  wire [               3:0] rec_count,
     input  wire [`NEL_CTB_COL_W-1:0] ctb_x,
     input  wire [               8:0] ctb_y,
@@ -104,7 +105,8 @@ module nel_ctu_cand_qt (
     output reg  [               5:0] qn_z,
     output reg  [               2:0] qn_log2,
     output wire                      node_inside,
-    output wire                      node_fits
+    output wire                      node_fits,
+    output wire [    `NEL_CTX_W-1:0] root_split_ctx
 );
 
   `include "nel_ctu_phase.vh"
@@ -135,6 +137,7 @@ module nel_ctu_cand_qt (
   reg [ 3:0] k_rem_h8;
   reg        k_part_one;
   reg        k_qn_wrap;
+  reg        k_wpp_save;
   reg [ 5:0] k_qn_z;
   reg [ 2:0] k_qn_log2;
   reg [ 7:0] k_left_skip;
@@ -190,6 +193,11 @@ module nel_ctu_cand_qt (
       split_ctx = `NEL_CTX_SPLIT_CU + {7'd0, cond_l} + {7'd0, cond_a};
     end
   endfunction
+
+  // split_cu_flag context of the root node
+  assign root_split_ctx = split_ctx(
+      3'd0, 3'd0, 3'd0, left_depth, above_depth, left_avail, up_avail
+  );
 
   // cu_skip_flag context from left and above skip flags
   function [7:0] skip_ctx;
@@ -383,8 +391,10 @@ module nel_ctu_cand_qt (
     input integer b;
     input [PIC_W-1:0] fields;
     begin
-      if (k_qn_wrap) begin
-        t_set(b, PH_CTU_END, `NEL_OP_NONE, 8'd0, `NEL_STALL_PREFETCH, 3'd0);
+      if (k_qn_wrap && k_wpp_save) begin
+        t_set(b, PH_WPPSAVE, `NEL_OP_WPP_SAVE, 8'd0, 3'd0, 3'd0);
+      end else if (k_qn_wrap) begin
+        t_set(b, PH_EOS, `NEL_OP_TRM, `NEL_TRM_EOS, 3'd0, 3'd1);
       end else begin
         t_node(b, fields, k_qn_z, k_qn_log2);
       end
@@ -402,6 +412,7 @@ module nel_ctu_cand_qt (
     k_rem_h8      = rem_h8;
     k_part_one    = cu_part_reg == 3'd0;
     k_qn_wrap     = qn_wrap;
+    k_wpp_save    = wpp_save;
     k_qn_z        = qn_z;
     k_qn_log2     = qn_log2;
     k_left_skip   = left_skip;
