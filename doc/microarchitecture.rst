@@ -1295,8 +1295,13 @@ from a memory with 4 to 40 cycles of latency and random gaps, withholds
 model writes for each picture into the record buffer, dispatches every
 picture as soon as the engine takes it, and compares the CTU section word
 by word and the completion's error, error CTU and bins with the model. It
-runs 20 libx265 streams, 28 random-syntax encoder streams and 11 runs with
-descriptor read errors, some of which give the picture up. Twelve of the
+runs 20 libx265 streams, 28 random-syntax encoder streams and 15 runs with
+descriptor read errors, some of which give the picture up. Four of these
+runs read the damaged streams described below, so a picture has both a read
+error and a segment that ends in ``END_MISSING``. When such a picture
+completes with ``AXI_READ``, the read error was its first error, and the
+test expects ``AXI_READ`` in its picture end record in place of the model's
+status. Twelve of the
 libx265 streams are intra-only (two pictures each, QP 22 and 37, 64x64,
 208x120 and 416x240, with slices and wavefronts). The other eight have
 eight 208x120 pictures in the default GOP of P and B pictures: one per

@@ -756,7 +756,13 @@ module tb_eng_model;
         check(job.got_err_ctu == 32'hFFFFFFFF, $sformatf("%s: no CTU for a read error", tag));
         job.exp_error   = `NEL_ERR_AXI_READ;
         job.exp_err_ctu = 32'hFFFFFFFF;
-        if ((job.exp_words.size() > 0) && (job.exp_words[$][27:20] == 8'd0)) begin
+        // Expect AXI_READ in the picture end record even where the model has a slice data error.
+        // The completion reports the first error of the picture, so the read error came first.
+        if ((job.exp_words.size() > 0) && (job.exp_words[$][7:0] == `NEL_REC_PICTURE_END)) begin
+          if (job.exp_words[$][27:20] != 8'd0) begin
+            $display("%s: picture end status AXI_READ in place of the model's %02h", tag,
+                     job.exp_words[$][27:20]);
+          end
           job.exp_words[$][27:20] = `NEL_ERR_AXI_READ;
         end
         if ((first == job.exp_words.size() - 1) && (job.got_words[first] == job.exp_words[first])) begin

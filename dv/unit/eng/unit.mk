@@ -93,7 +93,9 @@ ENG_MODEL_DAMAGED := \
 # (more than three in a row give the picture up; beat 9 of tsrc64_q22 falls in the read-ahead
 # of the second picture while the first decodes; beats 8 and 9 of wpp18ep and tiles20 fall in the
 # read-ahead of the second slice segment record, and beat 16 of wpp18ep on its second pass;
-# wpp18ep_head_rd1 follows a picture given up, whose skipped segment must not drop its entry points)
+# wpp18ep_head_rd1 follows a picture given up, whose skipped segment must not drop its entry points).
+# The _noend runs put the same errors on the damaged streams, so one picture has both a read error
+# and a segment that ends in END_MISSING.
 ENG_MODEL_ERRORS := \
   tsrc64_next_rd1~tsrc64_q22~9:1 \
   slices6_rd1~slices6~5:1 \
@@ -105,7 +107,11 @@ ENG_MODEL_ERRORS := \
   wpp18ep_head_rd1~wpp18ep~8:1 \
   wpp18ep_again_rd1~wpp18ep~16:1 \
   tiles20_head_rd2~tiles20~9:2 \
-  tiles20_head_give~tiles20~8:4
+  tiles20_head_give~tiles20~8:4 \
+  wpp18ep_noend_head_rd1~wpp18ep_noend~8:1 \
+  wpp18ep_noend_again_rd1~wpp18ep_noend~16:1 \
+  tiles20_noend_head_rd2~tiles20_noend~9:2 \
+  tiles20_noend_head_give~tiles20_noend~8:4
 
 ENG_MODEL_MANIFEST := $(ENG_MODEL_BUILD)/streams.txt
 
