@@ -103,11 +103,20 @@ def split_access_units(data):
     return [data[s:e] for s, e in zip(starts, ends)]
 
 
-def run_model(model, path, base, max_width=None):
+def run_model(model, path, base, max_width=None, job_sizes=None):
     """Decode a stream with the model and return its per-job summary."""
     records = path + ".records"
     summary = path + ".summary"
     limit = ["--max-width", str(max_width)] if max_width else []
+
+    # Give the model the jobs as queued when they do not follow the access unit split
+    if job_sizes:
+        with open(path + ".jobs", "w") as handle:
+            offset = 0
+            for size in job_sizes:
+                handle.write("%d %d\n" % (offset, size))
+                offset += size
+        limit += ["--jobs", path + ".jobs"]
     result = subprocess.run(
         [model, "decode", path, "--records", records, "--summary", "--bs-base", hex(base)] + limit,
         stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
@@ -133,12 +142,13 @@ class Manifest:
         self.max_width = max_width
         self.blocks = []
 
-    def add(self, path, units, names, expect_errors=None):
+    def add(self, path, units, names, expect_errors=None, explicit=False):
         data = b"".join(units)
         with open(path, "wb") as handle:
             handle.write(data)
         base = STREAM_BASE + STREAM_STRIDE * len(self.blocks)
-        records, summary, jobs = run_model(self.model, path, base, self.max_width)
+        sizes = [len(unit) for unit in units] if explicit else None
+        records, summary, jobs = run_model(self.model, path, base, self.max_width, sizes)
         if len(jobs) != len(units):
             raise SystemExit("top_streams: %s splits into %d jobs, model %d"
                              % (path, len(units), len(jobs)))
@@ -517,6 +527,155 @@ def make_entry(args):
     manifest.write(args.manifest)
 
 
+def unescape(payload):
+    """RBSP of a NAL unit payload, without its emulation prevention bytes."""
+    out = bytearray()
+    zeros = 0
+    for byte in payload:
+        if zeros >= 2 and byte == 3:
+            zeros = 0
+            continue
+        out.append(byte)
+        zeros = zeros + 1 if byte == 0 else 0
+    return bytes(out)
+
+
+def escape(rbsp):
+    """NAL unit payload of an RBSP, with emulation prevention bytes."""
+    out = bytearray()
+    zeros = 0
+    for byte in rbsp:
+        if zeros >= 2 and byte <= 3:
+            out.append(3)
+            zeros = 0
+        out.append(byte)
+        zeros = zeros + 1 if byte == 0 else 0
+    return bytes(out)
+
+
+def exp_golomb(value, signed):
+    """Bits of ue(v) or se(v) as a string of 0 and 1."""
+    code = (2 * value - 1 if value > 0 else -2 * value) if signed else value
+    bits = bin(code + 1)[2:]
+    return "0" * (len(bits) - 1) + bits
+
+
+def header_trace(model, path):
+    """Header elements of every NAL unit of a stream, as (bit position, name, value) lists."""
+    trace = path + ".headers"
+    result = subprocess.run([model, "decode", path, "--headers", trace], stdout=subprocess.DEVNULL,
+                            stderr=subprocess.PIPE, text=True)
+    if result.returncode not in (0, 1):
+        raise SystemExit("top_streams: model failed on %s: %s" % (path, result.stderr.strip()))
+    units = []
+    for line in open(trace):
+        fields = line.split()
+        if fields and fields[0] == "NAL":
+            units.append([])
+        elif len(fields) >= 4 and fields[-2] == "=" and units:
+            units[-1].append((int(fields[0]), fields[1], int(fields[-1])))
+    return units
+
+
+def recode(unit, nal, elements, name, bits):
+    """Replace the bits of one header element of a NAL unit; the bits after it move with it."""
+    rbsp = unescape(unit[nal["payload"]:nal["end"]])
+    stream = "".join(format(byte, "08b") for byte in rbsp)
+    names = [element[1] for element in elements]
+    if name not in names:
+        raise SystemExit("top_streams: no %s in the NAL unit" % name)
+    index = names.index(name)
+    stream = stream[:elements[index][0]] + bits + stream[elements[index + 1][0]:]
+
+    # End on the last one bit, padded to a byte, so no zero byte trails the unit
+    stream = stream.rstrip("0")
+    stream += "0" * (-len(stream) % 8)
+    rbsp = bytes(int(stream[k:k + 8], 2) for k in range(0, len(stream), 8))
+    return unit[:nal["payload"]] + escape(rbsp) + unit[nal["end"]:]
+
+
+# Encoder stream of the header error cases. Every picture has the slice segments I0, I1, D2, I3 and
+# D4, starting at tile-scan addresses 0, 8, 12, 20 and 26, D marking a dependent segment.
+HEADER_STREAM = ("--seed 71 --width 128 --height 64 --ctb 16 --max-tb 4 --dep-slices "
+                 "--segments 0,8,12d,20,26d --frames 16")
+HEADER_SEGMENTS = 5
+
+
+def make_header_errors(args):
+    path = os.path.join(args.out, "header_errors.hevc")
+    log("encoding header_errors: %s" % HEADER_STREAM)
+    subprocess.run([args.model, "encode"] + HEADER_STREAM.split() + ["-o", path], check=True)
+    with open(path, "rb") as handle:
+        data = handle.read()
+    access_units = split_access_units(data)
+    all_nals = nal_units(data)
+    traces = header_trace(args.model, path)
+    if len(traces) != len(all_nals):
+        raise SystemExit("top_streams: header trace has %d NAL units, stream %d"
+                         % (len(traces), len(all_nals)))
+    for nal, elements in zip(all_nals, traces):
+        if elements[1][1] != "nal_unit_type" or elements[1][2] != nal["type"]:
+            raise SystemExit("top_streams: header trace does not follow the NAL units")
+
+    # Slice segment NAL units of each access unit, with positions inside the unit, and their traces
+    segments = []
+    start = 0
+    for unit in access_units:
+        inside = []
+        for nal, elements in zip(all_nals, traces):
+            if start <= nal["payload"] < start + len(unit) and nal["type"] in VCL_TYPES:
+                local = {key: value - start if key != "type" else value for key, value in nal.items()}
+                inside.append((local, elements))
+        if len(inside) != HEADER_SEGMENTS:
+            raise SystemExit("top_streams: access unit with %d slice segments" % len(inside))
+        segments.append(inside)
+        start += len(unit)
+
+    def edit(k, segment, name, bits):
+        nal, elements = segments[k][segment]
+        return recode(access_units[k], nal, elements, name, bits)
+
+    def cut(k, segment, length):
+        nal, _ = segments[k][segment]
+        return access_units[k][:nal["payload"] + length]
+
+    def vcl(k):
+        first = segments[k][0][0]
+        return access_units[k][first["zero"]:]
+
+    def split_after(k, segment):
+        nal, _ = segments[k][segment]
+        return access_units[k][:nal["end"]], access_units[k][nal["end"]:]
+
+    # Push SliceQpY past 51 whatever the PPS gives
+    qp_delta = [value for _, name, value in segments[1][1][1] if name == "slice_qp_delta"][0]
+    head, tail = split_after(13, 0)
+    cases = (
+        ("qp_delta_independent", edit(1, 1, "slice_qp_delta", exp_golomb(qp_delta + 70, True)),
+         {0x10}),
+        ("slice_type_late", edit(3, 3, "slice_type", exp_golomb(5, False)), {0x10}),
+        ("alignment_dependent_last", edit(5, 4, "alignment_bit_equal_to_one", "0"), {0x10}),
+        ("cut_late_header", cut(7, 3, 3), {0x18}),
+        ("cut_second_header", cut(9, 1, 4), {0x18}),
+        ("second_picture_after", access_units[11] + vcl(12), {0x17}),
+        ("second_picture_inside", head + vcl(14)[:segments[14][0][0]["end"] - segments[14][0][0]["zero"]]
+         + tail, {0x17}),
+    )
+    followers = (2, 4, 6, 8, 10, 13, 15)
+
+    # Each case follows a good picture and is followed by one
+    sequence = [access_units[0]]
+    names = ["header_errors_au0"]
+    wanted = [ERRORS_OK]
+    for (kind, unit, errors), follower in zip(cases, followers):
+        sequence += [unit, access_units[follower]]
+        names += ["header_errors_%s" % kind, "header_errors_au%d" % follower]
+        wanted += [errors, ERRORS_OK]
+    manifest = Manifest(args.model)
+    manifest.add(os.path.join(args.out, "header_errors.bin"), sequence, names, wanted, explicit=True)
+    manifest.write(args.manifest)
+
+
 def make_aggregate(args, gop=False):
     manifest = Manifest(args.model)
     config = NATURAL[1]
@@ -535,7 +694,8 @@ def main():
                                         "encoder", "limits_large", "limits_small", "gate",
                                         "entry_small", "entry_large", "entry_damaged_small",
                                         "entry_damaged_large", "entry_early_small",
-                                        "entry_early_large", "entry_full_large"))
+                                        "entry_early_large", "entry_full_large",
+                                        "header_errors"))
     parser.add_argument("--out", required=True)
     parser.add_argument("--model", required=True)
     parser.add_argument("--manifest", required=True)
@@ -575,6 +735,8 @@ def main():
         make_limits(args)
     elif args.set in ENTRY:
         make_entry(args)
+    elif args.set == "header_errors":
+        make_header_errors(args)
     elif args.set == "gate":
         make_single(args, "testsrc2", NATURAL[0], 37, 1)
     else:

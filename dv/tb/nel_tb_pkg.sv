@@ -1071,9 +1071,18 @@ package nel_tb_pkg;
         if (job.exp_error == 0)
           check(done.bytes == job.bs_len, $sformatf(
                 "%s: bytes scanned %0d, access unit %0d", job.name, done.bytes, job.bs_len));
-        if (job.exp_error >= 8'h11 && job.exp_error <= 8'h18)
+        if (job.exp_error >= 8'h11 && job.exp_error <= 8'h18) begin
+          int unsigned past = 0;
           check(done.engine == 15 && done.bin_count == 0 && done.cycles == 0, $sformatf(
                 "%s: header error not dispatched", job.name));
+
+          // Check that nothing follows the header records kept before the error
+          for (int unsigned a = job.exp_rec_bytes; a < job.rec_size; a++)
+          if (mem.written.exists(job.rec_addr + a)) past++;
+          check(past == 0, $sformatf(
+                "%s: %0d bytes written after the %0d bytes of header records kept", job.name, past,
+                job.exp_rec_bytes));
+        end
       end
       foreach (job.exp_words[i]) begin
         logic [63:0] got = mem.peek_word(job.rec_addr + 8 * i);

@@ -146,6 +146,10 @@ TOP_STREAM_TESTS += random_read_error_header random_qp_delta_bins random_early_e
                     random_end_missing_records random_pcm_align_bins random_level_range_bins \
                     random_overrun_records random_end_start_code
 
+# Header errors after the first slice segment of a job, each followed by a good job
+TOP_TABLE += header_errors:small:damaged:header_errors:
+TOP_TESTS += header_errors
+
 # Run one test in the simulator: name
 top_run = mkdir -p $(TB_LOGS) && \
   $(call top_stream_check,$(1),rm -rf $(call top_stream_dir,$(1)) && mkdir -p $(call top_stream_dir,$(1)) &&) \
