@@ -527,6 +527,31 @@ def make_entry(args):
     manifest.write(args.manifest)
 
 
+# Encoder streams whose record buffers the overflow test cuts: a scaling-list record and two slice
+# segment records of 79 entry points each, one segment of 63 wavefront entry points, and one of the
+# 439 entry points of a 20 by 22 tile grid
+OVERFLOW_CASES = (
+    ("tiles_20x8_scaling", "--seed 81 --width 320 --height 128 --tiles 20 8 --tile-groups 2 --scaling "
+     "--frames 2 " + ENTRY_TILES),
+    ("wpp_64_rows", "--seed 82 --width 64 --height 1024 --wpp --frames 2 " + ENTRY_TILES),
+    ("tiles_20x22", "--seed 83 --width 320 --height 352 --tiles 20 22 --tile-groups 1 --frames 1 "
+     + ENTRY_TILES),
+)
+
+
+def make_overflow(args):
+    manifest = Manifest(args.model)
+    for name, options in OVERFLOW_CASES:
+        path = os.path.join(args.out, name + ".hevc")
+        log("encoding %s: %s" % (name, options))
+        subprocess.run([args.model, "encode"] + options.split() + ["-o", path], check=True)
+        with open(path, "rb") as handle:
+            units = split_access_units(handle.read())
+        manifest.add(os.path.join(args.out, name + ".bin"), units,
+                     ["%s_au%d" % (name, k) for k in range(len(units))])
+    manifest.write(args.manifest)
+
+
 def unescape(payload):
     """RBSP of a NAL unit payload, without its emulation prevention bytes."""
     out = bytearray()
@@ -695,7 +720,7 @@ def main():
                                         "entry_small", "entry_large", "entry_damaged_small",
                                         "entry_damaged_large", "entry_early_small",
                                         "entry_early_large", "entry_full_large",
-                                        "header_errors"))
+                                        "header_errors", "overflow"))
     parser.add_argument("--out", required=True)
     parser.add_argument("--model", required=True)
     parser.add_argument("--manifest", required=True)
@@ -737,6 +762,8 @@ def main():
         make_entry(args)
     elif args.set == "header_errors":
         make_header_errors(args)
+    elif args.set == "overflow":
+        make_overflow(args)
     elif args.set == "gate":
         make_single(args, "testsrc2", NATURAL[0], 37, 1)
     else:

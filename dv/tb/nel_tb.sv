@@ -834,6 +834,69 @@ module nel_tb;
     mem.clear_read_errors();
   endtask
 
+  // Record buffers cut inside header records, at record boundaries and in the CTU section
+  task automatic test_overflow();
+    nel_job jobs[$];
+    nel_job cut_jobs[$];
+    load_jobs(jobs);
+    foreach (jobs[i]) begin
+      int unsigned hdr_bytes = 8 * jobs[i].exp_hdr_words;
+      int unsigned total = 8 * jobs[i].exp_words.size();
+      int unsigned last_slice = 0;
+      int unsigned slice_start = 0, slice_words = 0;
+      int unsigned scaling_start = 0, scaling_words = 0;
+      int unsigned sizes[$];
+      int unsigned w = 0;
+      if (jobs[i].exp_error != 0) continue;
+
+      // Find the longest slice segment and scaling-list records and the last slice segment record
+      while (w < jobs[i].exp_hdr_words) begin
+        int unsigned words = 1 + jobs[i].exp_words[w][19:8];
+        if (jobs[i].exp_words[w][7:0] == 8'h04) begin
+          last_slice = 8 * w;
+          if (words > slice_words) begin
+            slice_start = 8 * w;
+            slice_words = words;
+          end
+        end
+        if (jobs[i].exp_words[w][7:0] == 8'h02) begin
+          scaling_start = 8 * w;
+          scaling_words = words;
+        end
+        w += words;
+      end
+
+      // Cut inside the picture record, the long records, at and past a boundary, and in the CTU section
+      sizes.push_back(8);
+      sizes.push_back(slice_start + 8 * (slice_words / 2));
+      if (scaling_words > 0) sizes.push_back(scaling_start + 8 * (scaling_words / 2));
+      sizes.push_back(last_slice);
+      sizes.push_back(last_slice + 8);
+      sizes.push_back(hdr_bytes);
+      sizes.push_back(hdr_bytes + 8 * ((total - hdr_bytes) / 16));
+      sizes.push_back(total - 8);
+      foreach (sizes[k]) begin
+        nel_job cut = jobs[i].copy();
+        cut.rec_size = sizes[k];
+        cut.rec_short = 1;
+        cut.rec_exact = 1;
+        cut.name = $sformatf("%s_cut%0d", jobs[i].name, sizes[k]);
+        streams.place(cut);
+        $display("test overflow: %s record buffer cut to %0d of %0d bytes, header section %0d",
+                 jobs[i].name, sizes[k], total, hdr_bytes);
+        cut_jobs.push_back(cut);
+      end
+
+      // Decode the job again with its whole buffer after the cut ones
+      cut_jobs.push_back(jobs[i].copy());
+      streams.place(cut_jobs[$]);
+    end
+    check(cut_jobs.size() > 0, "overflow test has jobs to cut");
+    driver.run(cut_jobs);
+    $display("test overflow: %0d jobs and %0d record words compared", board.compared_jobs,
+             board.compared_words);
+  endtask
+
   // Reset with real streams in flight, an access in the first cycle after it, then a clean rerun
   task automatic test_reset_traffic();
     nel_job jobs[$];
@@ -964,6 +1027,7 @@ module nel_tb;
       "natural", "damaged", "rewrite", "large": test_manifest();
       "random": test_random();
       "ring": test_ring();
+      "overflow": test_overflow();
       "read_errors": test_read_errors();
       "reset_traffic": test_reset_traffic();
       "aggregate": test_aggregate();

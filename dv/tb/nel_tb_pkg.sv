@@ -140,6 +140,9 @@ package nel_tb_pkg;
     // Record buffer cut below the model's record bytes: the overflow must be reported
     bit                     rec_short;
 
+    // The cut job must keep exactly the model's whole records that fit, in both sections
+    bit                     rec_exact;
+
     // Injected write error in the CTU section: the completion must report it
     bit                     write_error;
 
@@ -166,6 +169,7 @@ package nel_tb_pkg;
       other.exp_bin_count = exp_bin_count;
       other.exp_rec_bytes = exp_rec_bytes;
       other.rec_short = rec_short;
+      other.rec_exact = rec_exact;
       other.write_error = write_error;
       return other;
     endfunction
@@ -1106,9 +1110,21 @@ package nel_tb_pkg;
       compared_jobs++;
     endfunction
 
+    // Bytes of the model's records that fit the job's buffer whole, counted from the base
+    function int unsigned fitting_bytes(nel_job job);
+      int unsigned words = 0;
+      while (words < job.exp_words.size()) begin
+        int unsigned next = words + 1 + job.exp_words[words][19:8];
+        if (8 * next > job.rec_size) break;
+        words = next;
+      end
+      return 8 * words;
+    endfunction
+
     // A job whose records overflow its buffer: the error, and what was written is the model's start
     function void check_overflow(nel_job job, nel_completion done);
       int unsigned mismatches = 0;
+      int unsigned valid = done.rec_bytes;
       check(done.error == ERR_REC_OVERFLOW, $sformatf(
             "%s: record overflow reported in %0d bytes, got %h", job.name, job.rec_size, done.error));
       check(done.err_ctu == 32'hFFFF_FFFF, $sformatf("%s: record overflow not tied to a CTU",
@@ -1119,7 +1135,30 @@ package nel_tb_pkg;
       if (8 * job.exp_hdr_words > job.rec_size)
         check(done.engine == 15 && done.bin_count == 0 && done.cycles == 0, $sformatf(
               "%s: header section overflow not dispatched", job.name));
-      for (int i = 0; i < done.rec_bytes / 8 && i < job.exp_words.size(); i++) begin
+
+      // Whole records only, up to the completion's byte count, and nothing written after them
+      if (job.rec_exact) begin
+        int unsigned missing = 0;
+        int unsigned past = 0;
+        valid = fitting_bytes(job);
+        check(done.rec_bytes == valid, $sformatf(
+              "%s: record bytes %0d, the whole records that fit in %0d bytes take %0d", job.name,
+              done.rec_bytes, job.rec_size, valid));
+        if (8 * job.exp_hdr_words <= job.rec_size)
+          check(done.engine < num_engines, $sformatf(
+                "%s: header section written whole, so the picture is dispatched", job.name));
+        for (int unsigned a = 0; a < job.rec_size; a++) begin
+          bit was_written = mem.written.exists(job.rec_addr + a);
+          if (a < valid && !was_written) missing++;
+          if (a >= valid && was_written) past++;
+        end
+        check(missing == 0, $sformatf(
+              "%s: %0d bytes of the %0d bytes of whole records not written", job.name, missing,
+              valid));
+        check(past == 0, $sformatf(
+              "%s: %0d bytes written past the %0d bytes of whole records", job.name, past, valid));
+      end
+      for (int i = 0; i < valid / 8 && i < job.exp_words.size(); i++) begin
         logic [63:0] got = mem.peek_word(job.rec_addr + 8 * i);
         if (got !== job.exp_words[i]) begin
           if (mismatches < 8)
@@ -1130,7 +1169,7 @@ package nel_tb_pkg;
       end
       check(mismatches == 0, $sformatf(
             "%s: %0d of the %0d record words written before the overflow differ", job.name,
-            mismatches, done.rec_bytes / 8));
+            mismatches, valid / 8));
 
       // Walk the CTU section only, since a cut header section may end inside a long record
       if (8 * job.exp_hdr_words <= job.rec_size) check_ctu_section(job, done, 0);

@@ -150,6 +150,10 @@ TOP_STREAM_TESTS += random_read_error_header random_qp_delta_bins random_early_e
 TOP_TABLE += header_errors:small:damaged:header_errors:
 TOP_TESTS += header_errors
 
+# Record buffers cut inside the header section and the CTU section, then each job with a whole buffer
+TOP_TABLE += rec_overflow:small:overflow:overflow:
+TOP_KNOWN += rec_overflow
+
 # Run one test in the simulator: name
 top_run = mkdir -p $(TB_LOGS) && \
   $(call top_stream_check,$(1),rm -rf $(call top_stream_dir,$(1)) && mkdir -p $(call top_stream_dir,$(1)) &&) \
