@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Top-level test streams: natural, GOP, damaged, rewrite, ring, aggregate and entry-point sets."""
+"""Top-level test streams: natural, GOP, damaged, header error, rewrite, ring, aggregate, entry-point
+and record overflow sets."""
 import argparse
 import os
 import random
@@ -664,17 +665,20 @@ def make_header_errors(args):
         nal, _ = segments[k][segment]
         return access_units[k][:nal["payload"] + length]
 
-    def vcl(k):
-        first = segments[k][0][0]
+    def slices_from(k):
+        first, _ = segments[k][0]
         return access_units[k][first["zero"]:]
 
-    def split_after(k, segment):
+    def first_slice(k):
+        first, _ = segments[k][0]
+        return access_units[k][first["zero"]:first["end"]]
+
+    def insert_after(k, segment, extra):
         nal, _ = segments[k][segment]
-        return access_units[k][:nal["end"]], access_units[k][nal["end"]:]
+        return access_units[k][:nal["end"]] + extra + access_units[k][nal["end"]:]
 
     # Push SliceQpY past 51 whatever the PPS gives
     qp_delta = [value for _, name, value in segments[1][1][1] if name == "slice_qp_delta"][0]
-    head, tail = split_after(13, 0)
     cases = (
         ("qp_delta_independent", edit(1, 1, "slice_qp_delta", exp_golomb(qp_delta + 70, True)),
          {0x10}),
@@ -682,9 +686,8 @@ def make_header_errors(args):
         ("alignment_dependent_last", edit(5, 4, "alignment_bit_equal_to_one", "0"), {0x10}),
         ("cut_late_header", cut(7, 3, 3), {0x18}),
         ("cut_second_header", cut(9, 1, 4), {0x18}),
-        ("second_picture_after", access_units[11] + vcl(12), {0x17}),
-        ("second_picture_inside", head + vcl(14)[:segments[14][0][0]["end"] - segments[14][0][0]["zero"]]
-         + tail, {0x17}),
+        ("second_picture_after", access_units[11] + slices_from(12), {0x17}),
+        ("second_picture_inside", insert_after(13, 0, first_slice(14)), {0x17}),
     )
     followers = (2, 4, 6, 8, 10, 13, 15)
 
