@@ -866,7 +866,7 @@ module nel_tb;
         w += words;
       end
 
-      // Cut inside the picture record, the long records, at and past a boundary, and in the CTU section
+      // Cut in the picture record, in long records, at and past a boundary, in the CTU section
       sizes.push_back(8);
       sizes.push_back(slice_start + 8 * (slice_words / 2));
       if (scaling_words > 0) sizes.push_back(scaling_start + 8 * (scaling_words / 2));
