@@ -660,6 +660,9 @@ module nel_tb;
         if (!short_job.read_error && short_job.exp_error == 0 && short_job.exp_rec_bytes > 8) begin
           short_job.rec_size = 8 * (1 + seed_draw(params.seed, 9) % (short_job.exp_rec_bytes / 8 - 1));
           short_job.rec_short = 1;
+
+          // Check a cut in the CTU section for whole records; rec_overflow checks header cuts
+          short_job.rec_exact = short_job.rec_size >= 8 * short_job.exp_hdr_words;
           rec_short = 1;
           $display("test random: stream %0d record buffer of %s cut to %0d of %0d bytes", k,
                    short_job.name, short_job.rec_size, short_job.exp_rec_bytes);
