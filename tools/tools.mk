@@ -14,5 +14,8 @@ sim_run = $(SIM) $(SIM_FLAGS) -f $(2) $(3) --top $(1) --seed $(4)
 # synth_run: top, file list, constraints, output folder
 synth_run = tools/synth.sh $(1) $(2) $(3) $(4)
 
+# synth_paths_run: top, file list, constraints, output folder, margin in ps, register patterns
+synth_paths_run = tools/synth_paths.sh $(1) $(2) $(3) $(4) $(5) $(6)
+
 # pnr_run: unit, file list, output folder (synthesis, layout, corners, equivalence)
 pnr_run = tools/pnr.sh $(1) $(2) $(3)
