@@ -9,7 +9,7 @@ BUILDS    := small large
 
 include tools/tools.mk
 
-.PHONY: all lint test test_prereqs elab synth synth_unit synth_units pnr gate mutants clean
+.PHONY: all lint test test_prereqs elab synth synth_unit synth_units synth_paths pnr gate mutants clean
 all: lint test elab
 
 UNIT_TESTS :=
@@ -55,6 +55,13 @@ synth_unit:
 
 synth:
 	$(call synth_run,nel_top_large,rtl/nel_large.f,syn/nel.sdc,$(BUILD)/synth/nel_top_large)
+
+# Synthesize one build with a margin on the paths into the bin loop's S2 registers
+PATHS_BUILD  ?= large
+PATHS_MARGIN ?= 100
+PATHS_GROUP  ?= '*u_bin.s2_*'
+synth_paths:
+	$(call synth_paths_run,nel_top_$(PATHS_BUILD),rtl/nel_$(PATHS_BUILD).f,syn/nel.sdc,$(BUILD)/synth_paths/$(PATHS_BUILD),$(PATHS_MARGIN),$(PATHS_GROUP))
 
 # Synthesize every unit of the large build and list the figures
 synth_units:

@@ -491,15 +491,34 @@ Bin core internals
 ------------------
 
 S1 reads the contexts of both candidates on the two read ports of the
-flip-flop store and looks up, for each, the ``rangeTabLps`` row of all four
-``qRangeIdx`` values. The selected candidate enters S2 with its state and
-its row, so the regular decode in S2 selects one row entry by
-``ivlCurrRange[7:6]``, subtracts, compares and renormalizes by the leading
-zeros of ``rLPS`` (1 to 6) or by one for the MPS. ``nel_ctx`` flags a read
-of the context that a regular bin in S2 is about to write. S2 computes both
-possible next states and their rows from its registered state, and the
-resolved bin picks one of them, so forwarding adds one 2:1 multiplexer
-after the decision.
+flip-flop store, and the selected candidate enters S2 with its state. The
+regular decode in S2 looks up the ``rangeTabLps`` row of that state for all
+four ``qRangeIdx`` values, selects one entry by ``ivlCurrRange[7:6]``,
+subtracts, compares and renormalizes by the leading zeros of ``rLPS`` (1 to
+6) or by one for the MPS. ``nel_ctx`` flags a read of the context that a
+regular bin in S2 is about to write. S2 computes both possible next states
+from its registered state, and the resolved bin picks one of them, so
+forwarding adds one 2:1 multiplexer after the decision.
+
+The row lookup sits in S2 for timing. S1 starts from the owner's
+registered state, but the owner's index logic (the next transform-tree node
+after a leaf, for example) takes more than half of the period before the
+154-way read, so a lookup behind the read left S1 at the edge of the
+period. In S2 the lookup runs from the state register while the range
+register fans out to the regular and bypass decoders, so it does not
+lengthen the path from the range through the decision to the candidate
+select. The change also removes the 32-bit row register and replaces the
+four lookups of each engine (one behind each read port and one for each
+next state) with one.
+
+Three ways were weighed. Registering the next index in each syntax unit
+would shorten the largest part of S1, but it changes the candidate logic of
+every owner. Keeping the row beside each context would add 32 flip-flops to
+each of the 462 entries of the three context sets. Moving the lookup into
+S2 changes only the core, and a synthesis of ``nel_bin`` alone still met
+the clock with 100 ps asked on the paths into its S2 registers, so that
+option was built and then measured on the large build (``make
+synth_paths``, see the sign-off document).
 
 The bypass path compares ``ivlOffset`` with the next four stream bits
 appended against 1 to 15 times the range. These multiples are registered
@@ -604,7 +623,9 @@ The unit test (``make test_bin``) measures 1.00 bins per cycle on a run of
 and a 16-bin bypass group, with bytes always offered. Synthesis of
 ``nel_bin`` alone at 450 MHz at the ASAP7 slow corner meets the clock. Its
 latest path runs from the range register through the regular decode and
-the candidate selection to the S2 row register.
+the candidate selection to the S2 state register. The margin of the paths
+into the S2 registers in the large build is measured by ``make
+synth_paths`` (see the sign-off document).
 
 Owner handoff and records
 -------------------------

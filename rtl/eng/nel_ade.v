@@ -9,7 +9,6 @@ module nel_ade (
     input  wire [`NEL_CTX_W-1:0] op_ctx,
     input  wire [           2:0] op_n,
     input  wire [           6:0] op_state,
-    input  wire [          31:0] op_row,
     input  wire                  hold,
     input  wire [           2:0] byp_used,
     input  wire [          31:0] fd_win,
@@ -23,13 +22,10 @@ module nel_ade (
     output wire                  fire,
     output wire                  fault_bin,
     output wire                  bin,
-    output wire                  lps,
     output wire [           3:0] byp_bits,
     output wire [           2:0] byp_n,
     output wire [          15:0] raw,
     output wire [           6:0] st_new,
-    output wire [          31:0] row_mps,
-    output wire [          31:0] row_lps,
     output wire                  wait_bits,
     output wire                  err,
     output wire [           7:0] err_code
@@ -69,7 +65,7 @@ module nel_ade (
   reg                   range_change;
   integer               m;
 
-  // Derive both next states and their rows
+  // Derive both next states
   function [5:0] trans_lps;
     input [5:0] p;
     begin
@@ -143,20 +139,18 @@ module nel_ade (
     end
   endfunction
 
-  wire [5:0] pstate = op_state[5:0];
-  wire       val_mps = op_state[6];
+  wire [ 5:0] pstate = op_state[5:0];
+  wire        val_mps = op_state[6];
 
-  wire [6:0] st_mps = {val_mps, (pstate < 6'd62) ? pstate + 6'd1 : pstate};
-  wire [6:0] st_lps = {(pstate == 6'd0) ? !val_mps : val_mps, trans_lps(pstate)};
+  wire [ 6:0] st_mps = {val_mps, (pstate < 6'd62) ? pstate + 6'd1 : pstate};
+  wire [ 6:0] st_lps = {(pstate == 6'd0) ? !val_mps : val_mps, trans_lps(pstate)};
 
-  nel_ade_lps u_row_mps (
-      .pstate(st_mps[5:0]),
-      .row   (row_mps)
-  );
+  // Look up the LPS row of the registered state
+  wire [31:0] op_row;
 
-  nel_ade_lps u_row_lps (
-      .pstate(st_lps[5:0]),
-      .row   (row_lps)
+  nel_ade_lps u_row (
+      .pstate(pstate),
+      .row   (op_row)
   );
 
   // Decode a regular bin
@@ -190,7 +184,6 @@ module nel_ade (
   wire [        2:0] reg_shift = reg_lps ? lps_shift : {2'b00, mps_shift};
   wire               reg_bin = reg_lps ? !val_mps : val_mps;
 
-  assign lps = reg_lps;
   assign st_new = reg_lps ? st_lps : st_mps;
 
   // Decode a terminate bin

@@ -38,7 +38,6 @@ module nel_bin (
 );
 
   localparam STATE_W = 7;
-  localparam ROW_W = 32;
   localparam [2:0] STALL_IDLE = 3'd7;
   localparam [1:0] INI_IDLE = 2'd0;
   localparam [1:0] INI_RUN = 2'd1;
@@ -53,8 +52,6 @@ module nel_bin (
   reg [2:0] s2_n_next;
   reg [STATE_W-1:0] s2_state_reg;
   reg [STATE_W-1:0] s2_state_next;
-  reg [ROW_W-1:0] s2_row_reg;
-  reg [ROW_W-1:0] s2_row_next;
 
   // Initialization and copy sequencing
   reg [1:0] ini_state_reg;
@@ -74,8 +71,6 @@ module nel_bin (
   wire [STATE_W-1:0] rd1_state;
   wire rd0_hit;
   wire rd1_hit;
-  wire [ROW_W-1:0] rd0_row;
-  wire [ROW_W-1:0] rd1_row;
   wire init_done;
 
   wire [31:0] fd_win;
@@ -90,10 +85,7 @@ module nel_bin (
   wire ade_fire;
   wire ade_fault_bin;
   wire ade_bin;
-  wire ade_lps;
   wire [STATE_W-1:0] ade_st_new;
-  wire [ROW_W-1:0] ade_row_mps;
-  wire [ROW_W-1:0] ade_row_lps;
   wire ade_wait;
   wire ade_err;
   wire [7:0] ade_err_code;
@@ -149,17 +141,6 @@ module nel_bin (
       .copy_op   (s2_op_reg)
   );
 
-  // Look up LPS rows for both candidates
-  nel_ade_lps u_row0 (
-      .pstate(rd0_state[5:0]),
-      .row   (rd0_row)
-  );
-
-  nel_ade_lps u_row1 (
-      .pstate(rd1_state[5:0]),
-      .row   (rd1_row)
-  );
-
   // Arithmetic decoder in S2
   nel_ade u_ade (
       .clk      (clk),
@@ -169,7 +150,6 @@ module nel_bin (
       .op_ctx   (s2_ctx_reg),
       .op_n     (s2_n_reg),
       .op_state (s2_state_reg),
-      .op_row   (s2_row_reg),
       .hold     (hold),
       .byp_used (byp_used),
       .fd_win   (fd_win),
@@ -183,13 +163,10 @@ module nel_bin (
       .fire     (ade_fire),
       .fault_bin(ade_fault_bin),
       .bin      (ade_bin),
-      .lps      (ade_lps),
       .byp_bits (s2_byp_bits),
       .byp_n    (s2_byp_n),
       .raw      (s2_raw),
       .st_new   (ade_st_new),
-      .row_mps  (ade_row_mps),
-      .row_lps  (ade_row_lps),
       .wait_bits(ade_wait),
       .err      (ade_err),
       .err_code (ade_err_code)
@@ -198,9 +175,6 @@ module nel_bin (
   // Forward the state written by S2 to a candidate reading the same context
   wire [STATE_W-1:0] cand0_state = rd0_hit ? ade_st_new : rd0_state;
   wire [STATE_W-1:0] cand1_state = rd1_hit ? ade_st_new : rd1_state;
-  wire [ROW_W-1:0] fwd_row = ade_lps ? ade_row_lps : ade_row_mps;
-  wire [ROW_W-1:0] cand0_row = rd0_hit ? fwd_row : rd0_row;
-  wire [ROW_W-1:0] cand1_row = rd1_hit ? fwd_row : rd1_row;
 
   // Select the candidate by the resolved bin
   reg sel;
@@ -218,13 +192,11 @@ module nel_bin (
     s2_ctx_next   = s2_ctx_reg;
     s2_n_next     = s2_n_reg;
     s2_state_next = s2_state_reg;
-    s2_row_next   = s2_row_reg;
     if (ade_fire) begin
       s2_op_next    = sel ? c1_op : c0_op;
       s2_ctx_next   = sel ? c1_ctx : c0_ctx;
       s2_n_next     = sel ? c1_n : c0_n;
       s2_state_next = sel ? cand1_state : cand0_state;
-      s2_row_next   = sel ? cand1_row : cand0_row;
     end
     if (abort) begin
       s2_op_next = `NEL_OP_NONE;
@@ -258,7 +230,6 @@ module nel_bin (
       s2_ctx_reg     <= {`NEL_CTX_W{1'b0}};
       s2_n_reg       <= STALL_IDLE;
       s2_state_reg   <= {STATE_W{1'b0}};
-      s2_row_reg     <= {ROW_W{1'b0}};
       ini_state_reg  <= INI_IDLE;
       load_phase_reg <= 1'b0;
     end else begin
@@ -266,7 +237,6 @@ module nel_bin (
       s2_ctx_reg     <= s2_ctx_next;
       s2_n_reg       <= s2_n_next;
       s2_state_reg   <= s2_state_next;
-      s2_row_reg     <= s2_row_next;
       ini_state_reg  <= ini_state_next;
       load_phase_reg <= load_phase_next;
     end
