@@ -82,7 +82,7 @@ otherwise.
      - The S1 index logic plus a 154-entry read, and the first bypass cycle's range multiples, each approach the whole period at the slow corner.
      - medium
      - S1 starts from registered state, and the first cycle of a bypass group after a range change decodes one bin by a single comparison while the multiples are registered.
-     - ``make synth`` on the large build and ``make gate_netlist`` on the small build, both meeting 2,222 ps by the synthesis estimate, and ``make pnr`` on every layout unit at both corners (``doc/signoff.rst``).
+     - ``make synth`` on the large build and ``make gate_netlist`` on the small build, both meeting 2,222 ps by the synthesis estimate, ``make synth_paths``, which meets it with 100 ps asked on every path into the S2 registers, and ``make pnr`` on every layout unit at both corners (``doc/signoff.rst``).
    * - 14
      - A flipped bit desynchronizes the decoder at CTU 10 of 100, every value stays legal until CTU 60, and CTUs 10 to 59 have good CTU end records.
      - high

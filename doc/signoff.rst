@@ -111,9 +111,9 @@ is the quick way to the small build's slack estimate
 Results
 =======
 
-The synthesis figures of the full design and the gate-level figures were
-measured on the committed RTL at revision ``f5b42a8``. Each layout row names
-the revision that it was measured on. Slack is in ps
+The synthesis figures of the full design and of the bin loop were measured
+on the RTL of revision ``1b71c41``. Each layout row and the gate-level
+section name the revision that they were measured on. Slack is in ps
 and area in um2. Cells are standard cells, with fill and tap cells left out
 of the layout counts. The layout area includes the macros, which take 817.2
 of the 2,062.6 um2 of ``nel_csr``.
@@ -131,27 +131,37 @@ Full design
      - slack (estimate)
    * - ``make synth``
      - ``nel_top_large``
-     - 500,317
-     - 114,697.1
-     - -26
+     - 495,693
+     - 114,459.5
+     - 117
    * - ``make gate_netlist``
      - ``nel_top_small``
-     - 184,803
-     - 70,268.1
-     - 6
+     - 184,867
+     - 70,287.8
+     - 5
 
-The small build meets the clock by the synthesis estimate and the large build
-misses it by 26 ps. The latest path of the large build runs from the
-transform tree's size register (``t_log2_reg`` in ``nel_ctu_tt``) to the
-context row chosen for the next bin (``s2_row_reg`` in ``nel_bin``) in
-engine 0, and that of the small build in the header path, from the long-term
-reference state (``u_lt.state_reg``) to the POC of a reference picture
-(``u_pocs.st_poc_reg``). Neither is in a unit whose layout misses, and the
-layout of ``nel_eng``, which holds both ends of the large build's path, meets
-setup at the WC corner by 113 ps or more (below). The target is 33 ps to
-spare, because the estimate of either build moves by some tens of
-ps when any RTL changes: synthesis then draws its cells anew, which moves a
-result by some 2% of the period either way.
+Both builds meet the clock by the synthesis estimate. The large build meets
+the target of 33 ps to spare, and its latest path runs in the sequencer's
+raster counters (``u_raster.row_reg`` to ``u_raster.size_reg``) of engine 2.
+The small build falls short of the target, and its latest path runs from the
+range register of the arithmetic decoder (``u_ade.range_reg``) through the
+regular decode to the context store (``u_ctx.ctx_reg``). The target is 33 ps
+to spare, because the estimate of either build moves by some tens of ps when
+any RTL changes: synthesis then draws its cells anew, which moves a result
+by some 2% of the period either way. The margin of the bin loop itself is
+measured apart (below), because synthesis sizes every path that is not the
+latest until it has little to spare, so the latest path of one run can be
+any of many that end close to zero.
+
+At revision ``f5b42a8`` the large build missed the clock by 26 ps (500,317
+cells, area 114,697.1) on the path from the transform tree's size register
+(``t_log2_reg`` in ``nel_ctu_tt``) through the candidate's context index, the
+context read and the ``rangeTabLps`` lookup to the row register of the next
+bin (``s2_row_reg`` in ``nel_bin``). The small build met it by 6 ps (184,803
+cells) on a path in the header's POC state. The lookup now follows the state
+register in S2 (``doc/microarchitecture.rst``, Bin core internals), which
+took the large build from a 26 ps miss to 117 ps to spare with 4,624 fewer
+cells.
 
 The large build met the clock by 49 ps at revision ``b148954``. The fixes
 that followed (the read-ahead of the next segment record, the error bin
@@ -160,7 +170,7 @@ reader's queue head through the queue read and a 32-bit subtraction into the
 sequencer's range length, and at ``e8fb121`` the large build missed the clock
 by 124 ps on it (498,611 cells). The descriptor reader now works out each
 record's range length as the record is queued, which took that path off the
-top, and the large build misses by 26 ps on the path above. At ``e8fb121``
+top, and at ``f5b42a8`` the large build missed by 26 ps on the path above. At ``e8fb121``
 the small build met the clock by 6 ps (184,338 cells), from the slice header
 tail's ``col_l0_reg`` to the write data of the PPS store.
 
@@ -182,14 +192,103 @@ into ``raise_at`` in the same cycle, and the large build missed the clock by
 (``suffix_reg``) to ``raise_at``. The decoder has since registered the
 tables with a one-hot choice of row and picked the row after the edge.
 
+Bin loop
+--------
+
+The bin loop is the path of one regular bin: from the owner's registers
+(S1) or the arithmetic decoder's range and offset (S2) through the context
+read and the candidate select into the S2 registers of ``nel_bin``
+(``s2_op_reg``, ``s2_ctx_reg``, ``s2_n_reg`` and ``s2_state_reg``), and from
+the decoder into the context store. Its target is 100 ps to spare on every
+path into the S2 registers in the large build, and 33 ps on every bin-loop
+path in the small build.
+
+Synthesis sizes each path that is not the latest until it has little to
+spare, so the slack of ``make synth`` does not give a margin of the bin loop.
+``make synth_paths`` asks synthesis for a margin (``PATHS_MARGIN``) on every
+path into a register group (``PATHS_GROUP``) and fails when the clock is then
+missed. When it passes, every path into the group has at least the margin to
+spare by the estimate. The default group is the S2 registers of every
+engine, and the default margin is 100 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - registers with the margin
+     - margin
+     - cells
+     - area
+     - slack (estimate)
+   * - ``make synth_paths``
+     - S2 registers of the large build (88)
+     - 100
+     - 490,196
+     - 114,106.8
+     - 1
+   * - ``make synth_paths PATHS_MARGIN=400``
+     - S2 registers of the large build (88)
+     - 400
+     - 491,234
+     - 114,203.2
+     - 68
+   * - ``make synth_paths PATHS_BUILD=small PATHS_MARGIN=33 PATHS_GROUP="'*u_bin.s2_*' '*u_bin.u_ctx.ctx_reg*' '*u_bin.u_ade.range_reg*' '*u_bin.u_ade.offset_reg*'"``
+     - S2 registers, context store, range and offset of the small build (1,118)
+     - 33
+     - 184,415
+     - 70,245.1
+     - 43
+
+Every run meets the clock. Every path into the S2 registers of the large
+build therefore has at least 100 ps to spare, and every bin-loop path of the
+small build at least 33 ps. The latest paths of the first and third runs lie
+outside the bin loop, in the sequencer's raster counters. With 400 ps asked,
+the four latest register paths of the large build all end in the S2 state
+register, and their slack at the 2,222 ps period is the slack of that run
+plus the 400 ps asked. The three worst are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - engine
+     - start
+     - end
+     - slack with 400 ps asked
+     - slack at 2,222 ps
+   * - 1
+     - ``u_ctu.log2_ctb_reg[0]``
+     - ``u_bin.s2_state_reg[6]``
+     - 67.7
+     - 467.7
+   * - 3
+     - ``u_res.scan_reg[1]``
+     - ``u_bin.s2_state_reg[0]``
+     - 67.8
+     - 467.8
+   * - 1
+     - ``u_res.scan_reg[1]``
+     - ``u_bin.s2_state_reg[1]``
+     - 73.9
+     - 473.9
+
+These figures come from ``make synth_paths PATHS_MARGIN=400``, in which
+synthesis builds the bin loop for the margin asked, so they tell how much
+the loop can give, not how much a netlist built for 2,222 ps keeps. All
+three start in an owner's registers and run through the candidate's context
+index and the context read (S1). In the third run the latest bin-loop path
+runs from ``u_walk.y_reg`` to ``s2_state_reg`` with 46.8 ps to spare beside
+the 33 ps asked.
+
 Layout units
 ------------
 
 Each row comes from ``make pnr_UNIT``, the target that ``make pnr`` runs for
 each unit, and every unit passes. The files of each unit, with the RAM
 wrappers and include files it reads, are the same at the revision of its row
-as at ``f5b42a8``, the revision of the ``nel_eng`` row, so the table holds for
-the RTL of ``f5b42a8``.
+as at ``f5b42a8``, the revision of the ``nel_eng`` row, except ``nel_bin``
+and ``nel_eng``, whose bin core changed at ``1b71c41``. The ``nel_bin`` row
+was measured on that RTL, and the ``nel_eng`` row holds for the RTL of
+``f5b42a8`` only.
 
 .. list-table::
    :header-rows: 1
@@ -234,14 +333,14 @@ the RTL of ``f5b42a8``.
      - equivalent, x as don't-care
      - passed
    * - ``nel_bin``
-     - ``e8fb121``
-     - 18,127
+     - ``1b71c41``
+     - 17,275
      - 0
-     - 2,538.4
-     - 219.5
-     - 54.7
-     - 749.8
-     - 12.6
+     - 2,479.6
+     - 204.8
+     - 54.3
+     - 803.9
+     - 12.8
      - 0
      - 0
      - equivalent, x as don't-care
@@ -376,9 +475,9 @@ that failed).
 Gate level
 ----------
 
-The gate-level figures come from revision ``f5b42a8``. The small build's
-netlist holds 184,803 cells (42,218 registers, area 70,268.1) and meets the
-clock by 6 ps by the synthesis estimate.
+The gate-level figures come from the RTL of revision ``1b71c41``. The small
+build's netlist holds 184,867 cells (42,186 registers, area 70,287.8) and
+meets the clock by 5 ps by the synthesis estimate.
 
 .. list-table::
    :header-rows: 1
@@ -408,7 +507,8 @@ Not run
 
 ``make pnr`` was not run in one piece. Each unit was laid out with its own
 target at the revision that its row names, and a unit was laid out again
-whenever its RTL changed. No KLayout DRC or LVS is run, because the ASAP7
+whenever its RTL changed, except ``nel_eng`` after the bin core change of
+``1b71c41``. No KLayout DRC or LVS is run, because the ASAP7
 platform gives no sign-off deck beyond the router's own checks. The full
 design is synthesized and timed but never laid out. Of the top-level tests, only ``registers`` and
 one picture of ``natural`` run on the netlist, because the others take too
