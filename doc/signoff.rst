@@ -195,11 +195,12 @@ tables with a one-hot choice of row and picked the row after the edge.
 Bin loop
 --------
 
-The bin loop is the path of one regular bin: from the owner's registers
-(S1) or the arithmetic decoder's range and offset (S2) through the context
-read and the candidate select into the S2 registers of ``nel_bin``
-(``s2_op_reg``, ``s2_ctx_reg``, ``s2_n_reg`` and ``s2_state_reg``), and from
-the decoder into the context store. Its target is 100 ps to spare on every
+The bin loop holds the paths of one regular bin. They run from the owner's
+registers through the candidate's context index and the context read (S1),
+or from the arithmetic decoder's range and offset through the decision (S2),
+to the candidate select and the S2 registers of ``nel_bin`` (``s2_op_reg``,
+``s2_ctx_reg``, ``s2_n_reg`` and ``s2_state_reg``), and from the decoder into
+the context store. Its target is 100 ps to spare on every
 path into the S2 registers in the large build, and 33 ps on every bin-loop
 path in the small build.
 
