@@ -286,10 +286,10 @@ Layout units
 Each row comes from ``make pnr_UNIT``, the target that ``make pnr`` runs for
 each unit, and every unit passes. The files of each unit, with the RAM
 wrappers and include files it reads, are the same at the revision of its row
-as at ``f5b42a8``, the revision of the ``nel_eng`` row, except ``nel_bin``
-and ``nel_eng``, whose bin core changed at ``1b71c41``. The ``nel_bin`` row
-was measured on that RTL, and the ``nel_eng`` row holds for the RTL of
-``f5b42a8`` only.
+as at ``1b71c41``, the revision of the ``nel_bin`` and ``nel_eng`` rows, so
+the table holds for the RTL of ``1b71c41``. At ``f5b42a8``, before the row
+lookup moved into S2, ``nel_eng`` met setup at the WC corner by 113.6 ps
+(90,672 cells).
 
 .. list-table::
    :header-rows: 1
@@ -425,14 +425,14 @@ was measured on that RTL, and the ``nel_eng`` row holds for the RTL of
      - equivalent, x free
      - passed
    * - ``nel_eng``
-     - ``f5b42a8``
-     - 90,672
+     - ``1b71c41``
+     - 88,333
      - 2
-     - 11,816.3
-     - 113.6
-     - 51.7
-     - 537.7
-     - 11.4
+     - 11,690.2
+     - 198.5
+     - 48.1
+     - 654.3
+     - 11.1
      - 0
      - 0
      - equivalent, x as don't-care
@@ -508,8 +508,7 @@ Not run
 
 ``make pnr`` was not run in one piece. Each unit was laid out with its own
 target at the revision that its row names, and a unit was laid out again
-whenever its RTL changed, except ``nel_eng`` after the bin core change of
-``1b71c41``. No KLayout DRC or LVS is run, because the ASAP7
+whenever its RTL changed. No KLayout DRC or LVS is run, because the ASAP7
 platform gives no sign-off deck beyond the router's own checks. The full
 design is synthesized and timed but never laid out. Of the top-level tests, only ``registers`` and
 one picture of ``natural`` run on the netlist, because the others take too
