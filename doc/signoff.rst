@@ -111,9 +111,9 @@ is the quick way to the small build's slack estimate
 Results
 =======
 
-The synthesis figures of the full design and the gate-level figures were
-measured on the committed RTL at revision ``f5b42a8``. Each layout row names
-the revision that it was measured on. Slack is in ps
+The synthesis figures of the full design and of the bin loop were measured
+on the RTL of revision ``1b71c41``. Each layout row and the gate-level
+section name the revision that they were measured on. Slack is in ps
 and area in um2. Cells are standard cells, with fill and tap cells left out
 of the layout counts. The layout area includes the macros, which take 817.2
 of the 2,062.6 um2 of ``nel_csr``.
@@ -131,27 +131,115 @@ Full design
      - slack (estimate)
    * - ``make synth``
      - ``nel_top_large``
-     - 500,317
-     - 114,697.1
-     - -26
+     - 495,693
+     - 114,459.5
+     - 117
    * - ``make gate_netlist``
      - ``nel_top_small``
-     - 184,803
-     - 70,268.1
-     - 6
+     - 184,867
+     - 70,287.8
+     - 5
 
-The small build meets the clock by the synthesis estimate and the large build
-misses it by 26 ps. The latest path of the large build runs from the
-transform tree's size register (``t_log2_reg`` in ``nel_ctu_tt``) to the
-context row chosen for the next bin (``s2_row_reg`` in ``nel_bin``) in
-engine 0, and that of the small build in the header path, from the long-term
-reference state (``u_lt.state_reg``) to the POC of a reference picture
-(``u_pocs.st_poc_reg``). Neither is in a unit whose layout misses, and the
-layout of ``nel_eng``, which holds both ends of the large build's path, meets
-setup at the WC corner by 113 ps or more (below). The target is 33 ps to
-spare, because the estimate of either build moves by some tens of
-ps when any RTL changes: synthesis then draws its cells anew, which moves a
-result by some 2% of the period either way.
+Both builds meet the clock by the synthesis estimate. The large build meets
+the target of 33 ps to spare, and its latest path runs in the sequencer's
+raster counters (``u_raster.row_reg`` to ``u_raster.size_reg``) of engine 2.
+The small build falls short of the target, and its latest path runs from the
+range register of the arithmetic decoder (``u_ade.range_reg``) through the
+regular decode to the context store (``u_ctx.ctx_reg``). The target is 33 ps
+to spare, because the estimate of either build moves by some tens of ps when
+any RTL changes: synthesis then draws its cells anew, which moves a result
+by some 2% of the period either way. The margin of the bin loop itself is
+measured apart (below), because synthesis sizes every path that is not the
+latest until it has little to spare, so the latest path of one run can be
+any of many that end close to zero.
+
+Bin loop
+--------
+
+The bin loop holds the paths of one regular bin. They run from the owner's
+registers through the candidate's context index and the context read (S1),
+or from the arithmetic decoder's range and offset through the decision (S2),
+to the candidate select and the S2 registers of ``nel_bin`` (``s2_op_reg``,
+``s2_ctx_reg``, ``s2_n_reg`` and ``s2_state_reg``), and from the decoder into
+the context store. Its target is 100 ps to spare on every
+path into the S2 registers in the large build, and 33 ps on every bin-loop
+path in the small build.
+
+Synthesis sizes each path that is not the latest until it has little to
+spare, so the slack of ``make synth`` does not give a margin of the bin loop.
+``make synth_paths`` asks synthesis for a margin (``PATHS_MARGIN``) on every
+path into a register group (``PATHS_GROUP``) and fails when the clock is then
+missed. When it passes, every path into the group has at least the margin to
+spare by the estimate. The default group is the S2 registers of every
+engine, and the default margin is 100 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - registers with the margin
+     - margin
+     - cells
+     - area
+     - slack (estimate)
+   * - ``make synth_paths``
+     - S2 registers of the large build (88)
+     - 100
+     - 490,196
+     - 114,106.8
+     - 1
+   * - ``make synth_paths PATHS_MARGIN=400``
+     - S2 registers of the large build (88)
+     - 400
+     - 491,234
+     - 114,203.2
+     - 68
+   * - ``make synth_paths PATHS_BUILD=small PATHS_MARGIN=33 PATHS_GROUP="'*u_bin.s2_*' '*u_bin.u_ctx.ctx_reg*' '*u_bin.u_ade.range_reg*' '*u_bin.u_ade.offset_reg*'"``
+     - S2 registers, context store, range and offset of the small build (1,118)
+     - 33
+     - 184,415
+     - 70,245.1
+     - 43
+
+Every run meets the clock. Every path into the S2 registers of the large
+build therefore has at least 100 ps to spare, and every bin-loop path of the
+small build at least 33 ps. The latest paths of the first and third runs lie
+outside the bin loop, in the sequencer's raster counters. With 400 ps asked,
+the four latest register paths of the large build all end in the S2 state
+register, and their slack at the 2,222 ps period is the slack of that run
+plus the 400 ps asked. The three worst are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - engine
+     - start
+     - end
+     - slack with 400 ps asked
+     - slack at 2,222 ps
+   * - 1
+     - ``u_ctu.log2_ctb_reg[0]``
+     - ``u_bin.s2_state_reg[6]``
+     - 67.7
+     - 467.7
+   * - 3
+     - ``u_res.scan_reg[1]``
+     - ``u_bin.s2_state_reg[0]``
+     - 67.8
+     - 467.8
+   * - 1
+     - ``u_res.scan_reg[1]``
+     - ``u_bin.s2_state_reg[1]``
+     - 73.9
+     - 473.9
+
+These figures come from ``make synth_paths PATHS_MARGIN=400``, in which
+synthesis builds the bin loop for the margin asked, so they tell how much
+the loop can give, not how much a netlist built for 2,222 ps keeps. All
+three start in an owner's registers and run through the candidate's context
+index and the context read (S1). In the third run the latest bin-loop path
+runs from ``u_walk.y_reg`` to ``s2_state_reg`` with 46.8 ps to spare beside
+the 33 ps asked.
 
 Layout units
 ------------
@@ -159,8 +247,8 @@ Layout units
 Each row comes from ``make pnr_UNIT``, the target that ``make pnr`` runs for
 each unit, and every unit passes. The files of each unit, with the RAM
 wrappers and include files it reads, are the same at the revision of its row
-as at ``f5b42a8``, the revision of the ``nel_eng`` row, so the table holds for
-the RTL of ``f5b42a8``.
+as at ``1b71c41``, the revision of the ``nel_bin`` and ``nel_eng`` rows, so
+the table holds for the RTL of ``1b71c41``.
 
 .. list-table::
    :header-rows: 1
@@ -205,14 +293,14 @@ the RTL of ``f5b42a8``.
      - equivalent, x as don't-care
      - passed
    * - ``nel_bin``
-     - ``e8fb121``
-     - 18,127
+     - ``1b71c41``
+     - 17,275
      - 0
-     - 2,538.4
-     - 219.5
-     - 54.7
-     - 749.8
-     - 12.6
+     - 2,479.6
+     - 204.8
+     - 54.3
+     - 803.9
+     - 12.8
      - 0
      - 0
      - equivalent, x as don't-care
@@ -296,14 +384,14 @@ the RTL of ``f5b42a8``.
      - equivalent, x free
      - passed
    * - ``nel_eng``
-     - ``f5b42a8``
-     - 90,672
+     - ``1b71c41``
+     - 88,333
      - 2
-     - 11,816.3
-     - 113.6
-     - 51.7
-     - 537.7
-     - 11.4
+     - 11,690.2
+     - 198.5
+     - 48.1
+     - 654.3
+     - 11.1
      - 0
      - 0
      - equivalent, x as don't-care
@@ -312,9 +400,9 @@ the RTL of ``f5b42a8``.
 Gate level
 ----------
 
-The gate-level figures come from revision ``f5b42a8``. The small build's
-netlist holds 184,803 cells (42,218 registers, area 70,268.1) and meets the
-clock by 6 ps by the synthesis estimate.
+The gate-level figures come from the RTL of revision ``1b71c41``. The small
+build's netlist holds 184,867 cells (42,186 registers, area 70,287.8) and
+meets the clock by 5 ps by the synthesis estimate.
 
 .. list-table::
    :header-rows: 1
