@@ -662,7 +662,7 @@ bin until the writer has checked its bank. A ``LEVEL_RANGE`` error is
 therefore raised after the last bin of its sub-block, with no bin of the
 next sub-block decoded, and always while the block still owns S1.
 
-The unit is split into seven parts.
+The unit is split into ten parts.
 
 .. list-table::
    :header-rows: 1
@@ -677,6 +677,12 @@ The unit is split into seven parts.
      - last position registers, the sub-block queue, coded sub-block flags of the block and the significance pass state
    * - ``nel_res_byp``
      - bypass FSM beside S2: last position suffixes, and the signs and ``coeff_abs_level_remaining`` codes of a sub-block
+   * - ``nel_res_byp_walk``
+     - the bin pattern walk of the bypass FSM
+   * - ``nel_res_byp_suffix``
+     - suffix lengths and Rice raise tables of the bypass FSM, prepared a cycle ahead
+   * - ``nel_res_byp_level``
+     - the coefficient list of the bypass FSM and its finished levels
    * - ``nel_res_rec``
      - two sub-block banks, level reconstruction, sign data hiding and the coefficient record writer
    * - ``nel_res_look``
@@ -738,12 +744,27 @@ Bypass FSM
 
 The signs and the ``coeff_abs_level_remaining`` codes of a sub-block form
 one bypass group, so the last sign bins and the first code share a cycle.
-``nel_res_byp`` owns the group state: signs left, the list of coefficients
-still needing a code with their base levels, the Rice parameter, the prefix
-count, the suffix bins left and a 32-bit suffix accumulator. It updates them
-at the edge where the bins resolve. A code may start and end at any bin of
-a cycle, and the Rice parameter update of the version 1 rule (H.265
-9.3.3.11) is applied at that edge, so the next code needs no extra cycle.
+``nel_res_byp`` owns the group state: signs left, the Rice parameter, the
+prefix count, the suffix bins left and a 32-bit suffix accumulator. It
+updates them at the edge where the bins resolve. A code may start and end at
+any bin of a cycle, and the Rice parameter update of the version 1 rule
+(H.265 9.3.3.11) is applied at that edge, so the next code needs no extra
+cycle. Three child modules do the work around that state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``nel_res_byp_walk``
+     - finds where each pattern of the four bins stops, gives ``res_byp_used`` and ``res_byp_done``, and walks the patterns to the node reached after ``s2_byp_n`` bins
+   * - ``nel_res_byp_suffix``
+     - prepares, at the previous edge, the suffix length and the Rice raise table of the current code for each count of prefix ones in the cycle
+   * - ``nel_res_byp_level``
+     - holds the list of coefficients still needing a code with the base levels of its first three entries, and registers the one or two levels that end in a cycle for the bank write in the next cycle
+
+The Rice parameter tables that the walk and the suffix preparation share
+(suffix length and raise table) are functions in ``nel_res_rice.vh``.
 
 Up to two codes end in one cycle. When a second code ends, the cycle's use
 ends after its last bin, and ``res_byp_used`` can then be below

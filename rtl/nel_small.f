@@ -61,6 +61,9 @@ rtl/eng/nel_eng_seq.v
 rtl/eng/nel_feed.v
 rtl/eng/nel_res.v
 rtl/eng/nel_res_byp.v
+rtl/eng/nel_res_byp_level.v
+rtl/eng/nel_res_byp_suffix.v
+rtl/eng/nel_res_byp_walk.v
 rtl/eng/nel_res_cand.v
 rtl/eng/nel_res_look.v
 rtl/eng/nel_res_rec.v

@@ -10,20 +10,20 @@ module nel_res_byp_cov (
     input logic       suffix,
     input logic [5:0] prefix,
     input logic [2:0] rice,
-    input logic       pend_valid,
-    input logic [5:0] pend_prefix,
-    input logic       pend2_valid,
-    input logic       prefix_err
+    input logic       level_valid,
+    input logic [5:0] level_prefix,
+    input logic       level2_valid,
+    input logic       prefix_error
 );
 
   localparam logic [1:0] GROUP_REM = 2'd2;
 
   // Escape codes: Exp-Golomb suffix, long prefix, carried across cycles
   c_escape_code :
-  cover property (@(posedge clk) disable iff (!rst_n) pend_valid && pend_prefix > 6'd3);
+  cover property (@(posedge clk) disable iff (!rst_n) level_valid && level_prefix > 6'd3);
 
   c_escape_long_prefix :
-  cover property (@(posedge clk) disable iff (!rst_n) pend_valid && pend_prefix >= 6'd16);
+  cover property (@(posedge clk) disable iff (!rst_n) level_valid && level_prefix >= 6'd16);
 
   c_escape_across_cycles :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -40,29 +40,29 @@ module nel_res_byp_cov (
 
   // Two remaining levels end in one cycle
   c_two_levels_end :
-  cover property (@(posedge clk) disable iff (!rst_n) pend_valid && pend2_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) level_valid && level2_valid);
 
   c_group_done_partial :
   cover property (@(posedge clk) disable iff (!rst_n)
       s2_fire && byp_done && byp_used != 3'd0 && byp_used < 3'd4);
 
   c_prefix_error :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(prefix_err));
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(prefix_error));
 
 endmodule
 
 bind nel_res_byp nel_res_byp_cov u_nel_res_byp_cov (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .s2_fire    (s2_fire),
-    .group_kind (group_kind),
-    .byp_used   (byp_used),
-    .byp_done   (byp_done),
-    .suffix     (suffix_reg),
-    .prefix     (prefix_reg),
-    .rice       (rice_reg),
-    .pend_valid (pend_valid_reg),
-    .pend_prefix(pend_prefix_reg),
-    .pend2_valid(pend2_valid_reg),
-    .prefix_err (err_reg)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s2_fire     (s2_fire),
+    .group_kind  (group_kind),
+    .byp_used    (byp_used),
+    .byp_done    (byp_done),
+    .suffix      (suffix_reg),
+    .prefix      (prefix_reg),
+    .rice        (rice_reg),
+    .level_valid (level_valid),
+    .level_prefix(level_prefix),
+    .level2_valid(level2_valid),
+    .prefix_error(error_reg)
 );

@@ -2,7 +2,8 @@
 
 RES_UNIT_DIR := dv/unit/res
 RES_RTL := rtl/eng/nel_res_scan4.v rtl/eng/nel_res_scan4_inv.v rtl/eng/nel_res_scansb.v \
-  rtl/eng/nel_res_scansb_inv.v rtl/eng/nel_res_sigctx.v rtl/eng/nel_res_byp.v \
+  rtl/eng/nel_res_scansb_inv.v rtl/eng/nel_res_sigctx.v rtl/eng/nel_res_byp.v rtl/eng/nel_res_byp_walk.v \
+  rtl/eng/nel_res_byp_suffix.v rtl/eng/nel_res_byp_level.v \
   rtl/eng/nel_res_rec.v rtl/eng/nel_res_look.v rtl/eng/nel_res_sig.v rtl/eng/nel_res_cand.v \
   rtl/eng/nel_res.v
 RES_UNIT_SOURCES := $(RES_RTL) dv/checkers/nel_res_chk.sv dv/checkers/nel_res_byp_chk.sv \
