@@ -31,7 +31,8 @@ module nel_res_chk #(
     input logic        wb_reg,
     input logic [ 1:0] bank_free,
     input logic        pend_valid,
-    input logic        pend_bank_reg
+    input logic        pend_bank_reg,
+    input logic        cur_dc
 );
 
   localparam logic [4:0] P_IDLE = 5'd0;
@@ -52,6 +53,10 @@ module nel_res_chk #(
   wire reg_phase = (phase_reg == P_TS) || (phase_reg == P_LASTX) || (phase_reg == P_LASTY) ||
       (phase_reg == P_CSBF) || (phase_reg == P_SIG) || (phase_reg == P_GT1) ||
       (phase_reg == P_GT2);
+
+  // Only a sub-block before the DC one waits in HOLD, so its exit is the next sub-block
+  a_hold_not_dc :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) (phase_reg == P_HOLD) |-> !cur_dc);
 
   // S2 holds the operation the phase names
   a_byp_phase_op :
@@ -217,5 +222,6 @@ bind nel_res nel_res_chk u_nel_res_chk (
     .wb_reg       (wb_reg),
     .bank_free    (bank_free),
     .pend_valid   (pend_valid),
-    .pend_bank_reg(pend_bank_reg)
+    .pend_bank_reg(pend_bank_reg),
+    .cur_dc       (cur_dc)
 );

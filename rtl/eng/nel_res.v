@@ -159,9 +159,10 @@ module nel_res #(
   // record sources on res_rec_busy, and never after a possible level overflow
   wire hold_tail = risky || (TAIL_OVERLAP == 0);
 
-  // Hold a closed sub-block after a possible level overflow until the writer
-  // has checked it, so LEVEL_RANGE stops decoding at the sub-block's last bin
-  wire hold_sub = risky;
+  // Hold a closed sub-block other than the DC one after a possible level
+  // overflow until the writer has checked it, so LEVEL_RANGE stops decoding
+  // at the sub-block's last bin. The DC sub-block waits in TAIL instead.
+  wire close_hold = !cur_dc && risky;
 
   // Last prefix ends
   wire [3:0] ypre0 = k_reg;
@@ -203,7 +204,7 @@ module nel_res #(
       .need_any     (need_any),
       .sign_n       (sign_n),
       .hold_tail    (hold_tail),
-      .hold_sub     (hold_sub),
+      .close_hold   (close_hold),
       .rec_idle     (rec_idle),
       .c0_op        (res_c0_op),
       .c0_ctx       (res_c0_ctx),
@@ -240,7 +241,6 @@ module nel_res #(
 
   // Leave a sub-block for the next one in scan order
   wire [4:0] leave_phase = !cur_dc ? (nxt_dc ? P_SIG : P_CSBF) : hold_tail ? P_TAIL : P_RET;
-  wire close_hold = !cur_dc && hold_sub;
 
   always @(*) begin
     phase_next = phase_reg;
@@ -428,7 +428,7 @@ module nel_res #(
       P_HOLD: begin
         if (s2_fire && rec_idle) begin
           adv = 1'b1;
-          phase_next = nxt_dc ? P_SIG : P_CSBF;
+          phase_next = leave_phase;
         end
       end
       P_TAIL: begin

@@ -34,7 +34,7 @@ module nel_res_cand (
     input  wire                  need_any,
     input  wire [           2:0] sign_n,
     input  wire                  hold_tail,
-    input  wire                  hold_sub,
+    input  wire                  close_hold,
     input  wire                  rec_idle,
     output wire [ `NEL_OP_W-1:0] c0_op,
     output wire [`NEL_CTX_W-1:0] c0_ctx,
@@ -128,7 +128,7 @@ module nel_res_cand (
   ) : cand_none(
       STALL_HANDOFF
   );
-  wire [CAND_W-1:0] close_cand = (!cur_dc && hold_sub) ? cand_none(STALL_RECORD) : after_cand;
+  wire [CAND_W-1:0] close_cand = close_hold ? cand_none(STALL_RECORD) : after_cand;
   wire [CAND_W-1:0] sign_cand = cand_byp(need_any ? 3'd4 : sign_n);
 
 
