@@ -927,7 +927,7 @@ Error codes
      - the CTU being decoded
    * - 0x06
      - ``PREFIX_LIMIT``
-     - a ``coeff_abs_level_remaining`` prefix reaching 32 ones
+     - a ``coeff_abs_level_remaining`` prefix so long that no level of the code fits -32768 to 32767, raised at the prefix bin equal to 1 that shows it, as given below
      - the CTU being decoded
    * - 0x07
      - ``SLICE_ADDR``
@@ -1030,6 +1030,35 @@ sub-block is complete, so the counts include every bin of that sub-block,
 up to the last bin of its last ``coeff_abs_level_remaining``, and no bin
 after it. A ``PREFIX_LIMIT`` in a later code of the same sub-block is
 raised first.
+
+A segment that ends on a slice data error keeps the whole records of the
+syntax decoded before the bin that raised the error, and no other record. A
+coefficient record is complete at the last bin of its sub-block, which is
+the last bin of its last ``coeff_abs_level_remaining`` when it has one. The
+record of every sub-block completed before the error bin is therefore
+written with all its levels, however soon after that sub-block the error
+comes. The record of the sub-block that holds the error bin, or the level
+that raised ``LEVEL_RANGE``, is not written. ``AXI_READ`` is raised by no
+bin, and after it the records of the sub-blocks completed before the segment
+stops are written.
+
+A ``coeff_abs_level_remaining`` is checked while its prefix is decoded.
+Once the prefix holds n bins equal to 1, the value of the code is at least
+n x 2^cRiceParam for n below 4, and at least 2^(n - 3 + cRiceParam) +
+2^(cRiceParam + 1) for n of 4 or more, where the suffix has n - 3 +
+cRiceParam bits (ITU-T H.265, 9.3.3.11). ``PREFIX_LIMIT`` is raised at the
+first prefix bin equal to 1 after which this value plus 1, the smallest base
+level, exceeds 32768, because no ``TransCoeffLevel`` of the code can then lie
+in -32768 to 32767. With cRiceParam from 0 to 4 this is the bin at which n +
+cRiceParam reaches 18. The completion's bin count includes that bin and no
+bin after it. The rule depends only on n and cRiceParam, so it holds as it
+stands for a wider range of the Rice parameter.
+
+While cRiceParam is at most 12, a code that passes this check has a suffix
+of at most 14 bits, so no longer suffix is ever accumulated. Such a code can
+still give a level of up to 32770 + 2^(cRiceParam + 1), and a
+``TransCoeffLevel`` outside -32768 to 32767 from it raises ``LEVEL_RANGE``
+after the last bin of its sub-block.
 
 Every start code (``00 00 01``) of the access unit begins a NAL unit, which
 ends at the next start code or at the end of the access unit, less its
