@@ -653,6 +653,15 @@ across the abort so that the writer and the next block agree on the bank
 order. A kept bank that is found out of range is dropped without an error,
 since the segment has already failed.
 
+A sub-block counts as closed before the abort when its last bin fires in an
+earlier cycle than the one in which ``abort`` is high. Its bank is kept
+whole, because the one or two levels that end in its last cycle are written
+into the bank in the next cycle, which may be the abort cycle itself. A
+sub-block whose last bin fires in the abort cycle is dropped. A slice data
+error that a bin raises is flagged in the cycle after that bin, and
+``abort`` follows a cycle later, so the sub-block that holds the error bin
+is never closed before the abort.
+
 A block in which a ``coeff_abs_level_remaining`` prefix reached 13 is an
 exception. Only such a prefix can give a level outside 16 bits, so after
 its last bin ``nel_res`` presents ``NONE`` with reason ``RECORD`` until every
@@ -745,7 +754,7 @@ Bypass FSM
 The signs and the ``coeff_abs_level_remaining`` codes of a sub-block form
 one bypass group, so the last sign bins and the first code share a cycle.
 ``nel_res_byp`` owns the group state: signs left, the Rice parameter, the
-prefix count, the suffix bins left and a 32-bit suffix accumulator. It
+prefix count, the suffix bins left and a 16-bit suffix accumulator. It
 updates them at the edge where the bins resolve. A code may start and end at
 any bin of a cycle, and the Rice parameter update of the version 1 rule
 (H.265 9.3.3.11) is applied at that edge, so the next code needs no extra
@@ -769,8 +778,15 @@ The Rice parameter tables that the walk and the suffix preparation share
 Up to two codes end in one cycle. When a second code ends, the cycle's use
 ends after its last bin, and ``res_byp_used`` can then be below
 ``s2_byp_n`` without ``res_byp_done``. An escape code may span any number of
-cycles. ``PREFIX_LIMIT`` is raised when the 32nd prefix bin equal to 1 is
-decoded, so the longest legal prefix is 31 ones and a zero.
+cycles. The prefix limit of ``PREFIX_LIMIT`` (18 - cRiceParam ones for
+cRiceParam 0 to 4) is a table with one entry per Rice parameter, worked out
+by a constant function from the level range, and the limit of the current
+code is picked by the one-hot Rice parameter, so no adder feeds the walk. A
+code that passes the limit has at most 14 suffix bits, which the 16-bit
+accumulator holds. A group stopped at the limit never reports
+``res_byp_done``, so no sub-block is closed by the bins that follow the
+error bin, and ``nel_res`` raises ``res_err`` in the next cycle, so the
+engine does not count those bins.
 
 The late inputs only select among finished results. For each of the 16
 patterns of the four bins, the FSM finds from flags of its registered state

@@ -607,6 +607,17 @@ static void gen_coeffs(pic_t *P, int log2, int scan, int32_t *coef)
     }
 }
 
+/* Smallest coeff_abs_level_remaining whose prefix holds at least `ones` ones
+   (H.265 9.3.3.11). From four ones on, the suffix has ones - 3 + rice bits. A
+   code stops with PREFIX_LIMIT at the prefix one after which this value and
+   the smallest base level pass 32768, since its level can then no longer fit. */
+static int64_t rem_floor(int ones, int rice)
+{
+    if (ones < 4)
+        return (int64_t)ones << rice;
+    return (1ll << (ones - 3 + rice)) + (2ll << rice);
+}
+
 /* Residual coding (H.265 7.3.8.11) */
 static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int scan, int *ts_out)
 {
@@ -846,7 +857,7 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int scan, int
             base = 1 + g1[k] + g2[k];
             if (base == ((num_sig < 8) ? ((k == last_g1) ? 3 : 2) : 1)) {
                 int64_t want = abs_gen[k] - base, cmax = 4 << rice;
-                int pfx = 0, limit = 32;
+                int pfx = 0;
                 int want_ones = 0;
                 if (P->enc) {
                     if (want < cmax) {
@@ -862,7 +873,7 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int scan, int
                 code_start = P->cab.bins - run_start;
                 while (bin_byp(P, pfx < want_ones)) {
                     pfx++;
-                    if (pfx >= limit)
+                    if (1 + rem_floor(pfx, rice) > 32768)
                         cab_fail(P, ERR_PREFIX_LIMIT);
                 }
                 if (pfx < 4) {

@@ -15,8 +15,8 @@ module nel_res #(
     input  wire                  tb_bypass,
     input  wire                  tb_sdh,
     output wire                  tb_done,
-    output reg                   res_err,
-    output reg  [           7:0] res_err_code,
+    output wire                  res_err,
+    output wire [           7:0] res_err_code,
     output wire [ `NEL_OP_W-1:0] res_c0_op,
     output wire [`NEL_CTX_W-1:0] res_c0_ctx,
     output wire [           2:0] res_c0_n,
@@ -98,7 +98,7 @@ module nel_res #(
   wire [3:0] pend_rank;
   wire [5:0] pend_prefix;
   wire [2:0] pend_rice;
-  wire [31:0] pend_acc;
+  wire [15:0] pend_acc;
   wire [1:0] pend_base;
   wire prefix_err;
   wire [1:0] bank_free;
@@ -205,6 +205,7 @@ module nel_res #(
       .sign_n       (sign_n),
       .hold_tail    (hold_tail),
       .close_hold   (close_hold),
+      .group_error  (prefix_err),
       .rec_idle     (rec_idle),
       .c0_op        (res_c0_op),
       .c0_ctx       (res_c0_ctx),
@@ -452,16 +453,10 @@ module nel_res #(
       phase_reg <= P_IDLE;
       ts_flag_reg <= 1'b0;
       err_seen_reg <= 1'b0;
-      res_err <= 1'b0;
-      res_err_code <= `NEL_ERR_NONE;
     end else begin
       phase_reg <= phase_next;
       ts_flag_reg <= ts_flag_next;
       err_seen_reg <= err_seen_reg || prefix_err || level_err;
-      res_err <= (prefix_err || level_err) && !err_seen_reg;
-      if ((prefix_err || level_err) && !err_seen_reg) begin
-        res_err_code <= prefix_err ? `NEL_ERR_PREFIX_LIMIT : `NEL_ERR_LEVEL_RANGE;
-      end
     end
   end
 
@@ -614,6 +609,12 @@ module nel_res #(
   assign res_byp_used = byp_used;
   assign res_byp_done = byp_done;
   assign res_rec_busy = !rec_idle;
+
+  // Raise an error in the cycle after the bin that caused it, so that the operation S2
+  // fires in that cycle is not counted as a decoded bin
+  assign res_err = (prefix_err || level_err) && !err_seen_reg;
+  assign res_err_code = !res_err ? `NEL_ERR_NONE :
+      prefix_err ? `NEL_ERR_PREFIX_LIMIT : `NEL_ERR_LEVEL_RANGE;
   assign tb_done = (phase_reg == P_RET);
 
 endmodule

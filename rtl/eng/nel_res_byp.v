@@ -23,7 +23,7 @@ module nel_res_byp (
     output wire [ 3:0] level_rank,
     output wire [ 5:0] level_prefix,
     output wire [ 2:0] level_rice,
-    output wire [31:0] level_suffix,
+    output wire [15:0] level_suffix,
     output wire [ 1:0] level_base,
     output wire        level2_valid,
     output wire [ 3:0] level2_rank,
@@ -46,7 +46,8 @@ module nel_res_byp (
   reg suffix_reg, suffix_next;
   reg [5:0] prefix_reg, prefix_next;
   reg [5:0] suffix_left_reg, suffix_left_next;
-  reg [31:0] accumulator_reg, accumulator_next;
+  // A code that passes the prefix limit check has at most 14 suffix bits
+  reg [15:0] accumulator_reg, accumulator_next;
   reg [2:0] rice_reg, rice_next;
   reg [RICE_VALUES-1:0] rice_hot_reg, rice_hot_next;
   reg risky_reg, risky_next;
@@ -101,6 +102,7 @@ module nel_res_byp (
       .sign_bins       (sign_bins_reg),
       .suffix          (suffix_reg),
       .prefix          (prefix_reg),
+      .group_error     (error_reg),
       .suffix_left     (suffix_left_reg),
       .suffix_low      (accumulator_reg[3:0]),
       .rice            (rice_reg),
@@ -272,7 +274,7 @@ module nel_res_byp (
       sign_bins_next = sign_greater_load;
       suffix_next = 1'b0;
       prefix_next = 6'd0;
-      accumulator_next = 32'd0;
+      accumulator_next = 16'd0;
       rice_next = 3'd0;
       rice_hot_next = 5'b00001;
     end
@@ -290,8 +292,8 @@ module nel_res_byp (
       rice_next = rice_class_value;
       rice_hot_next = rice_class_hot;
       error_next = leaf_error;
-      accumulator_next = ((leaf_closed ? 32'd0 : accumulator_reg) << leaf_count) |
-          {28'd0, leaf_bits};
+      accumulator_next = ((leaf_closed ? 16'd0 : accumulator_reg) << leaf_count) |
+          {12'd0, leaf_bits};
       if (first_end) risky_next = risky_next || (first_prefix >= RISKY_PREFIX);
     end
   end
@@ -304,7 +306,7 @@ module nel_res_byp (
       suffix_reg <= 1'b0;
       prefix_reg <= 6'd0;
       suffix_left_reg <= 6'd0;
-      accumulator_reg <= 32'd0;
+      accumulator_reg <= 16'd0;
       rice_reg <= 3'd0;
       rice_hot_reg <= 5'b00001;
       risky_reg <= 1'b0;

@@ -18,7 +18,7 @@ module nel_res_byp_level (
     input  wire        second_end,
     input  wire [ 1:0] second_prefix,
     input  wire [ 3:0] second_suffix,
-    input  wire [31:0] accumulator,
+    input  wire [15:0] accumulator,
     input  wire [ 2:0] rice,
     input  wire [ 2:0] rice_up,
     output reg  [ 1:0] first_base,
@@ -31,7 +31,7 @@ module nel_res_byp_level (
     output wire [ 3:0] level_rank,
     output wire [ 5:0] level_prefix,
     output wire [ 2:0] level_rice,
-    output wire [31:0] level_suffix,
+    output wire [15:0] level_suffix,
     output wire [ 1:0] level_base,
     output wire        level2_valid,
     output wire [ 3:0] level2_rank,
@@ -67,7 +67,7 @@ module nel_res_byp_level (
   reg [3:0] level_rank_reg, level_rank_next;
   reg [5:0] level_prefix_reg, level_prefix_next;
   reg [2:0] level_rice_reg, level_rice_next;
-  reg [31:0] level_suffix_reg, level_suffix_next;
+  reg [15:0] level_suffix_reg, level_suffix_next;
   reg [1:0] level_base_reg, level_base_next;
   reg level2_valid_reg, level2_valid_next;
   reg [3:0] level2_rank_reg, level2_rank_next;
@@ -108,7 +108,7 @@ module nel_res_byp_level (
       level_rank_next = first_rank;
       level_prefix_next = first_prefix;
       level_rice_next = rice;
-      level_suffix_next = (accumulator << first_count) | {28'd0, first_bits};
+      level_suffix_next = (accumulator << first_count) | {12'd0, first_bits};
       level_base_next = first_base;
       need_next = need_rest;
     end

@@ -11,6 +11,7 @@ module nel_res_byp_walk (
     input  wire [ 3:0] sign_bins,
     input  wire        suffix,
     input  wire [ 5:0] prefix,
+    input  wire        group_error,
     input  wire [ 5:0] suffix_left,
     input  wire [ 3:0] suffix_low,
     input  wire [ 2:0] rice,
@@ -45,7 +46,6 @@ module nel_res_byp_walk (
 
   localparam [1:0] GROUP_COUNT = 2'd1;
   localparam [1:0] GROUP_REM = 2'd2;
-  localparam [5:0] PREFIX_MAX = 6'd32;
   localparam [2:0] RICE_MAX = 3'd4;
   localparam RICE_VALUES = 5;
   localparam NODES = 31;
@@ -53,6 +53,10 @@ module nel_res_byp_walk (
   localparam RAISE_W = 16;
 
   `include "nel_res_rice.vh"
+
+  // Stop a code at the prefix one that leaves no level within 16 bits
+  localparam LEVEL_MAX = 32768;
+  localparam [6*RICE_VALUES-1:0] LIMIT_ONES = limit_ones_table(LEVEL_MAX);
 
   // Unpack the tables prepared at the previous edge
   reg [LENGTH_W-1:0] length_at[0:3];
@@ -67,17 +71,23 @@ module nel_res_byp_walk (
 
   // Flag the prefix bins that reach the limit by their place in the cycle,
   // and look up the raise of a second code for both Rice parameters it can
-  // have, which keeps counters and sums out of the walk
-  reg [4:0] limit_before;
+  // have, which keeps counters and sums out of the walk. The limit of the
+  // current code is picked by its one-hot Rice parameter. A second code has
+  // at most three prefix ones in the cycle, below every limit of the table.
+  reg [ 4:0] limit_before;
   reg [15:0] second_raise_keep[0:3];
-  reg [15:0] second_raise_up[0:3];
-  integer e;
+  reg [15:0] second_raise_up  [0:3];
+  integer e, l;
   always @(*) begin
     limit_before[0] = 1'b0;
     for (e = 0; e < 4; e = e + 1) begin
-      limit_before[e+1] = (prefix + e[5:0] + 6'd1 >= PREFIX_MAX);
+      limit_before[e+1] = 1'b0;
+      for (l = 0; l < RICE_VALUES; l = l + 1) begin
+        limit_before[e+1] = limit_before[e+1] ||
+            (rice_hot[l] && (prefix + e[5:0] + 6'd1 >= LIMIT_ONES[6*l+:6]));
+      end
       second_raise_keep[e] = raise_table_hot(e[5:0], rice_hot, second_base);
-      second_raise_up[e] = raise_table_hot(e[5:0], rice_up_hot, second_base);
+      second_raise_up[e]   = raise_table_hot(e[5:0], rice_up_hot, second_base);
     end
   end
 
@@ -363,7 +373,8 @@ module nel_res_byp_walk (
   end
 
   // Decide the use of each pattern from the bin count, so that the late bins
-  // drive only the last selection
+  // drive only the last selection. A group stopped by a prefix error never
+  // completes, so the sub-block is not closed by the bins that follow it.
   reg [2:0] pattern_used[0:15];
   reg pattern_done[0:15];
   integer t, u;
@@ -378,7 +389,7 @@ module nel_res_byp_walk (
         for (u = 3; u >= 0; u = u - 1) begin
           if (stop_hot[t][u] && (u[2:0] < s2_byp_n)) begin
             pattern_used[t] = u[2:0] + 3'd1;
-            pattern_done[t] = done_hot[t][u];
+            pattern_done[t] = done_hot[t][u] && !group_error;
           end
         end
       end

@@ -35,6 +35,7 @@ module nel_res_cand (
     input  wire [           2:0] sign_n,
     input  wire                  hold_tail,
     input  wire                  close_hold,
+    input  wire                  group_error,
     input  wire                  rec_idle,
     output wire [ `NEL_OP_W-1:0] c0_op,
     output wire [`NEL_CTX_W-1:0] c0_ctx,
@@ -218,7 +219,9 @@ module nel_res_cand (
         c1 = cand_byp(3'd4);
       end
       P_SIGN: begin
-        c0 = cand_byp(3'd4);
+        // Stop after a prefix error, so that no bin after the error bin reaches S2 once the
+        // error is raised
+        c0 = group_error ? cand_none(STALL_RECORD) : cand_byp(3'd4);
         c1 = close_cand;
       end
       P_HOLD: begin

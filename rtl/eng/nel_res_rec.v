@@ -22,7 +22,7 @@ module nel_res_rec (
     input  wire [ 3:0] lvl_slot,
     input  wire [ 5:0] lvl_prefix,
     input  wire [ 2:0] lvl_rice,
-    input  wire [31:0] lvl_acc,
+    input  wire [15:0] lvl_acc,
     input  wire [ 1:0] lvl_base,
     input  wire        lvl2_we,
     input  wire [ 3:0] lvl2_slot,
@@ -76,23 +76,22 @@ module nel_res_rec (
   reg err_reg, err_next;
   reg drain_reg;
 
-  // Compute the absolute level of a finished remaining code
-  reg [5:0] lvl_shift;
-  reg lvl_huge;
+  // Compute the absolute level of a finished remaining code. The prefix limit
+  // keeps its suffix within 14 bits, so the shift fits four bits.
+  reg [3:0] lvl_shift;
   reg [19:0] lvl_value;
   reg [19:0] lvl_abs;
   always @(*) begin
-    lvl_shift = lvl_prefix - 6'd3 + {3'd0, lvl_rice};
-    lvl_huge  = (lvl_prefix >= 6'd4) && ((lvl_shift >= 6'd16) || (lvl_acc[31:16] != 16'd0));
+    lvl_shift = lvl_prefix[3:0] - 4'd3 + {1'b0, lvl_rice};
     if (lvl_prefix < 6'd4) begin
       lvl_value = ({14'd0, lvl_prefix} << lvl_rice) + {16'd0, lvl_acc[3:0]};
     end else begin
-      lvl_value = (20'd1 << lvl_shift[3:0]) + (20'd2 << lvl_rice) + {4'd0, lvl_acc[15:0]};
+      lvl_value = (20'd1 << lvl_shift) + (20'd2 << lvl_rice) + {4'd0, lvl_acc};
     end
     lvl_abs = lvl_value + {18'd0, lvl_base};
   end
-  wire lvl_over = lvl_huge || (lvl_abs > 20'd32767);
-  wire lvl_edge = !lvl_huge && (lvl_abs == 20'd32768);
+  wire lvl_over = (lvl_abs > 20'd32767);
+  wire lvl_edge = (lvl_abs == 20'd32768);
 
   // Read the bank being written out
   wire [15:0] rd_sig = rbank_reg ? sig_reg[31:16] : sig_reg[15:0];

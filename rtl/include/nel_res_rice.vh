@@ -42,3 +42,30 @@
       end
     end
   endfunction
+
+  // Prefix ones at which the smallest value of a code plus the smallest base
+  // level of 1 passes level_max, one 6-bit entry per Rice parameter. From four
+  // ones on, the suffix has ones - 3 + rice bits, so the value is at least
+  // 2^(ones - 3 + rice) + 2^(rice + 1).
+  function [6*RICE_VALUES-1:0] limit_ones_table;
+    input integer level_max;
+    integer r, n;
+    reg [63:0] ones;
+    reg [63:0] smallest;
+    reg found;
+    begin
+      limit_ones_table = {6 * RICE_VALUES{1'b0}};
+      for (r = 0; r < RICE_VALUES; r = r + 1) begin
+        found = 1'b0;
+        for (n = 1; n < 40; n = n + 1) begin
+          ones = {32'd0, n};
+          if (n < 4) smallest = ones << r;
+          else smallest = (64'd1 << (n - 3 + r)) + (64'd2 << r);
+          if (!found && (smallest >= {32'd0, level_max})) begin
+            limit_ones_table[6*r+:6] = n[5:0];
+            found = 1'b1;
+          end
+        end
+      end
+    end
+  endfunction

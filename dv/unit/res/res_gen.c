@@ -74,6 +74,7 @@ static void put_byp(int bin)
 typedef struct {
     int log2, cidx, scan, ts_allowed, bypass, sdh, ts_flag;
     int err; /* 0, ERR_LEVEL_RANGE or ERR_PREFIX_LIMIT */
+    int huge; /* PREFIX_LIMIT from a level too large to code, not from a cut code */
     int c[32][32]; /* c[y][x] */
 } block_t;
 
@@ -330,7 +331,7 @@ static void encode(block_t *b)
                 int rice = invoked ? last_rice + (last_abs > 3 * (1 << last_rice) ? 1 : 0) : 0;
                 if (rice > 4)
                     rice = 4;
-                int cut = (err_left == ERR_PREFIX_LIMIT) && !cut_done;
+                int cut = (err_left == ERR_PREFIX_LIMIT) && !cut_done && !b->huge;
                 if (put_remaining(absl[n] - base, rice, cut)) {
                     cut_done = 1;
                     fprintf(trace_file, "E\n");
@@ -453,13 +454,23 @@ static void random_block(block_t *b, int log2, int cidx, int scan, int err)
         if (!any)
             b->c[rnd_range(0, n - 1)][rnd_range(0, n - 1)] = rnd_range(0, 1) ? 1 : -1;
     }
+    /* A level of 32769 or 32770 codes with a suffix of at most 14 bits for every
+       Rice parameter, so only the range check after the sub-block catches it */
     if (err == ERR_LEVEL_RANGE) {
         int x = rnd_range(0, n - 1), y = rnd_range(0, n - 1);
-        b->c[y][x] = rnd_range(32769, 60000) * (rnd_range(0, 1) ? 1 : -1);
+        b->c[y][x] = rnd_range(32769, 32770) * (rnd_range(0, 1) ? 1 : -1);
     }
+    /* A level of 32804 or more needs a prefix that passes the limit for every
+       Rice parameter up to 4; otherwise a code is cut after 32 prefix ones */
     if (err == ERR_PREFIX_LIMIT) {
-        int x = rnd_range(0, 3), y = rnd_range(0, 3);
-        b->c[y][x] = 5000;
+        b->huge = rnd_range(0, 1);
+        if (b->huge) {
+            int x = rnd_range(0, n - 1), y = rnd_range(0, n - 1);
+            b->c[y][x] = rnd_range(32804, 60000) * (rnd_range(0, 1) ? 1 : -1);
+        } else {
+            int x = rnd_range(0, 3), y = rnd_range(0, 3);
+            b->c[y][x] = 5000;
+        }
     }
     fix_hidden_signs(b);
 }
