@@ -847,7 +847,11 @@ the late inputs before their real values to check that no candidate
 depends on them, and compares every coefficient record word. Its traces
 come from a generator of random coefficient blocks (every size, component,
 scan order, transform skip, bypass, sign hiding, levels up to 32767 and
-both errors) and from the reference model's streams.
+both errors) and from the reference model's streams. Two generated runs
+abort half of the good blocks, each one to three cycles after one of its
+first three sub-blocks closes or at a random cycle. They check that the
+records written after the abort are the model's records of exactly the
+sub-blocks closed before it, whole and in order, and then replay the block.
 
 The unit test sets ``TAIL_OVERLAP`` to 1. The same test replays intra-only libx265 streams (two pictures each,
 decoded by the reference model into traces) with ``s2_fire`` always high,
@@ -1332,7 +1336,7 @@ from a memory with 4 to 40 cycles of latency and random gaps, withholds
 model writes for each picture into the record buffer, dispatches every
 picture as soon as the engine takes it, and compares the CTU section word
 by word and the completion's error, error CTU and bins with the model. It
-runs 20 libx265 streams, 28 random-syntax encoder streams and 11 runs with
+runs 20 libx265 streams, 30 random-syntax encoder streams and 11 runs with
 descriptor read errors, some of which give the picture up. Twelve of the
 libx265 streams are intra-only (two pictures each, QP 22 and 37, 64x64,
 208x120 and 416x240, with slices and wavefronts). The other eight have
@@ -1345,7 +1349,12 @@ pictures. In four of them the first slice segment of each picture has more
 than 16 entry points (18 with wavefronts, 19 with tiles), and in two of
 these the ``end_of_slice_segment_flag`` of that segment's last CTU is coded
 as 0. For those two the test also checks that the model reports
-``END_MISSING`` for every picture. For each stream the test prints the bins per busy cycle and the
+``END_MISSING`` for every picture. Two more hold escape levels past the
+range. Their levels of 32764 to 32772 in one stream are caught only by the
+range check of their sub-block (``LEVEL_RANGE``), and most of their levels
+of 32600 to 34000 in the other pass the prefix limit (``PREFIX_LIMIT``).
+The test checks that the model reports that error for every picture of
+these streams. For each stream the test prints the bins per busy cycle and the
 ``NONE`` cycles by reason. The default-GOP streams whose names end in
 ``_q22_gop`` and ``_q37_gop`` form the two throughput sets. The test fails
 when one of them decodes fewer than 1.0 (QP 22) or 0.8 (QP 37) bins per

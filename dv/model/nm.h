@@ -333,6 +333,8 @@ typedef struct {
     /* damage: segment index plus one whose end flag is cleared, or set early at the first
        CTU of substream end_early_sub */
     int end_clear, end_early, end_early_sub;
+    /* damage: magnitude range of escape levels, when escape_hi is nonzero */
+    int escape_lo, escape_hi;
     int segment_ctus;
 } encp_t;
 

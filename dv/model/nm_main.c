@@ -264,6 +264,8 @@ static int cmd_encode(int argc, char **argv)
             }
         } else if (!strcmp(a, "--end-clear"))
             p.end_clear = atoi(v) + 1, i++;
+        else if (!strcmp(a, "--escape-levels") && i + 2 < argc)
+            p.escape_lo = atoi(argv[i + 1]), p.escape_hi = atoi(argv[i + 2]), i += 2;
         else if (!strcmp(a, "--end-early") && i + 2 < argc)
             p.end_early = atoi(argv[i + 1]) + 1, p.end_early_sub = atoi(argv[i + 2]), i += 2;
         else if (!strcmp(a, "--random"))

@@ -599,6 +599,8 @@ static void gen_coeffs(pic_t *P, int log2, int scan, int32_t *coef)
                     mag = rng_range(P->rng, 4, 40);
                 else if (r < 98 || !P->ep->escapes)
                     mag = rng_range(P->rng, 40, 3000);
+                else if (P->ep->escape_hi)
+                    mag = rng_range(P->rng, P->ep->escape_lo, P->ep->escape_hi);
                 else
                     mag = rng_range(P->rng, 32000, 32767);
                 coef[y * n + x] = rng_pct(P->rng, 50) ? -mag : mag;
@@ -873,7 +875,7 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int scan, int
                 code_start = P->cab.bins - run_start;
                 while (bin_byp(P, pfx < want_ones)) {
                     pfx++;
-                    if (1 + rem_floor(pfx, rice) > 32768)
+                    if (!P->enc && 1 + rem_floor(pfx, rice) > 32768)
                         cab_fail(P, ERR_PREFIX_LIMIT);
                 }
                 if (pfx < 4) {
@@ -911,7 +913,7 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int scan, int
         }
 
         /* Level range, checked after the sub-block's last bin */
-        if (level_over)
+        if (level_over && !P->enc)
             cab_fail(P, ERR_LEVEL_RANGE);
 
         /* Coefficient record of the sub-block */

@@ -84,10 +84,14 @@ ENG_MODEL_RANDOM := \
   tiles20~42~--ctb,16,--width,192,--height,128,--tiles,6,4,--max-tb,4,--segment-ctus,80,--frames,2
 
 # Damaged encoder streams: name, encoder seed, encoder options, error that the model must give.
-# The first segment has more than 16 entry points and no end flag on its last CTU.
+# The first two have more than 16 entry points in the first segment and no end flag on its
+# last CTU. The last two hold escape levels just past the range, which only the sub-block's
+# range check catches, and levels whose prefix passes the limit.
 ENG_MODEL_DAMAGED := \
   wpp18ep_noend~41~--ctb,16,--width,112,--height,320,--wpp,--max-tb,4,--segment-ctus,129,--frames,2,--end-clear,0~08 \
-  tiles20_noend~42~--ctb,16,--width,192,--height,128,--tiles,6,4,--max-tb,4,--segment-ctus,80,--frames,2,--end-clear,0~08
+  tiles20_noend~42~--ctb,16,--width,192,--height,128,--tiles,6,4,--max-tb,4,--segment-ctus,80,--frames,2,--end-clear,0~08 \
+  levels_range~1~--ctb,32,--escapes,--density,30,--frames,2,--escape-levels,32764,32772~04 \
+  levels_prefix~2~--ctb,32,--escapes,--density,30,--frames,2,--escape-levels,32600,34000~06
 
 # Descriptor read errors: name, stream, first beat and count of error responses in a row
 # (more than three in a row give the picture up; beat 9 of tsrc64_q22 falls in the read-ahead

@@ -212,6 +212,25 @@ module tb_res;
   int byp_avail;
   bit debug;
 
+  // Injected aborts: a block is aborted at a chosen cycle, the records kept
+  // after the abort are checked, and the block is then replayed whole
+  int abort_pct;
+  int aborts;
+  int exp_pos;
+  int block_exp_pos;
+  int block_start_pos;
+  int choice_pos;
+  int replay_pos;
+  bit inject_next;
+  bit inject;
+  bit check_kept;
+  int abort_at;
+  int abort_after_close;
+  int abort_delay;
+  int closes_seen;
+  int closes_before_abort;
+  int records_seen;
+
   function automatic int next_block();
     int p;
     p = tpos;
@@ -222,6 +241,7 @@ module tb_res;
   task automatic finish_run();
     $display("res: %0d blocks (%0d with errors), %0d regular and %0d bypass bins in %0d cycles",
              blocks, err_blocks, bins_reg, bins_byp, cycles);
+    if (abort_pct != 0) $display("res: %0d blocks aborted and replayed", aborts);
     if (perf) report_perf();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("test_res failed");
@@ -265,6 +285,7 @@ module tb_res;
     if (!$value$plusargs("records=%s", rec_path)) rec_path = "res_records.txt";
     if (!$value$plusargs("fire_pct=%d", fire_pct)) fire_pct = 85;
     if (!$value$plusargs("afull_pct=%d", afull_pct)) afull_pct = 10;
+    if (!$value$plusargs("abort_pct=%d", abort_pct)) abort_pct = 0;
     debug = $test$plusargs("debug");
     perf  = $test$plusargs("perf");
     if (!$value$plusargs("name=%s", perf_name)) perf_name = trace_path;
@@ -305,6 +326,19 @@ module tb_res;
     expect_err = 0;
     gap = 0;
     idle_cycles = 0;
+    aborts = 0;
+    exp_pos = 0;
+    block_exp_pos = 0;
+    block_start_pos = -1;
+    choice_pos = -1;
+    replay_pos = -1;
+    inject_next = 0;
+    inject = 0;
+    check_kept = 0;
+    abort_at = -1;
+    closes_seen = 0;
+    closes_before_abort = 0;
+    records_seen = 0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
@@ -322,20 +356,65 @@ module tb_res;
       abort = 1'b0;
       tb_valid = 1'b0;
       starting = 0;
+
+      // Abort an injected block at its chosen cycle and go back to its start
+      if (active && inject && (cycles == abort_at) && !tb_done && !res_err) begin
+        abort = 1'b1;
+        inject = 0;
+        inject_next = 0;
+        active = 0;
+        aborts++;
+        closes_before_abort = closes_seen;
+        check_kept = 1;
+        replay_pos = block_start_pos;
+        tpos = block_start_pos;
+        hold_op = `NEL_OP_NONE;
+        hold_n = {1'b0, `NEL_STALL_HANDOFF};
+        idle_cycles = 0;
+      end
+
       if (!active) begin
         p = next_block();
+        if (p != choice_pos) begin
+          choice_pos = p;
+          inject_next = (abort_pct != 0) && (p != replay_pos) && (p < t_kind.size()) &&
+              (t_kind[p] != K_ERR) && ($urandom_range(99) < abort_pct);
+        end
         // Let the records of the last block drain before the end or an error block
         if (p >= t_kind.size()) begin
           if (!rec_busy) begin
-            if (exp_words.size() != 0)
-              fail($sformatf("%0d record words never written", exp_words.size()));
+            if (exp_pos != exp_words.size())
+              fail($sformatf("%0d record words never written", exp_words.size() - exp_pos));
             finish_run();
+          end
+        end else if (check_kept) begin
+          // Every sub-block closed before the abort keeps its whole record
+          if (!rec_busy) begin
+            if (records_seen != closes_before_abort) begin
+              fail($sformatf("%0d records kept after an abort, %0d sub-blocks closed before it",
+                             records_seen, closes_before_abort));
+            end else begin
+              passed++;
+            end
+            check_kept = 0;
+            exp_pos = block_exp_pos;
           end
         end else if (gap > 0) begin
           gap--;
         end else if (t_kind[p] == K_ERR && rec_busy) begin
           gap = 0;
+        end else if (inject_next && rec_busy) begin
+          gap = 0;
         end else begin
+          inject = inject_next;
+          inject_next = 0;
+          block_start_pos = p;
+          block_exp_pos = exp_pos;
+          closes_seen = 0;
+          records_seen = 0;
+          abort_after_close = $urandom_range(3, 1);
+          abort_delay = $urandom_range(3, 1);
+          abort_at = ($urandom_range(1) == 0) ? cycles + 1 + $urandom_range(300, 1) : -1;
           tpos = p;
           expect_err = 0;
           if (t_kind[tpos] == K_ERR) begin
@@ -415,6 +494,13 @@ module tb_res;
             dut.u_byp.prefix_reg, dut.u_byp.suffix_reg);
       end
 
+      // Count the sub-blocks an injected block closes, and abort one to three cycles
+      // after one of them when no cycle was drawn
+      if (active && inject && dut.close_we) begin
+        closes_seen++;
+        if ((closes_seen == abort_after_close) && (abort_at < 0)) abort_at = cycles + abort_delay;
+      end
+
       // Count the busy cycles of the unit
       if (active || starting) begin
         busy_cycles++;
@@ -432,16 +518,17 @@ module tb_res;
       // Collect record words
       if (rec_valid) begin
         got_words.push_back(rec_data);
+        if (rec_last) records_seen++;
         if (expect_err == 0) begin
-          if (exp_words.size() == 0) begin
+          if (exp_pos >= exp_words.size()) begin
             fail($sformatf("unexpected record word %016h", rec_data));
           end else begin
-            if (rec_data !== exp_words[0]) begin
-              fail($sformatf("record word %016h, expected %016h", rec_data, exp_words[0]));
+            if (rec_data !== exp_words[exp_pos]) begin
+              fail($sformatf("record word %016h, expected %016h", rec_data, exp_words[exp_pos]));
             end else begin
               passed++;
             end
-            void'(exp_words.pop_front());
+            exp_pos++;
           end
         end
       end

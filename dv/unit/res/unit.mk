@@ -12,6 +12,9 @@ RES_BUILD := $(BUILD)/res
 
 # Generated runs: seed, blocks, fire percent, almost-full percent
 RES_GEN_RUNS := 1:1500:85:10 2:1500:60:40 3:1500:100:0 4:1500:75:25
+# Generated runs with injected aborts: seed, blocks, fire percent, almost-full percent,
+# percent of good blocks aborted
+RES_ABORT_RUNS := 5:1500:85:10:50 6:1500:100:0:50
 # Model streams: seed and encoder options
 RES_MODEL_RUNS := 1: 2: 3:--tskip 4:--bypass 5:--escapes 6:--tskip,--density,3 7:--no-sdh 8:--escapes,--tskip
 
@@ -46,6 +49,14 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	  $(call sim_run,tb_res,files.f,+trace=gen$$seed.trace +records=gen$$seed.hex +fire_pct=$$fire +afull_pct=$$afull,$$seed) \
 	    >gen$$seed.log 2>&1 || { tail -20 gen$$seed.log; exit 1; }; \
 	  tail -1 gen$$seed.log; runs=$$((runs + 1)); \
+	done; \
+	for run in $(RES_ABORT_RUNS); do \
+	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; pct=$$5; \
+	  echo "test_res: generated seed $$seed, $$count blocks, $$pct% of good blocks aborted"; \
+	  ./res_gen $$seed $$count gen$$seed.trace gen$$seed.hex; \
+	  $(call sim_run,tb_res,files.f,+trace=gen$$seed.trace +records=gen$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +abort_pct=$$pct,$$seed) \
+	    >gen$$seed.log 2>&1 || { tail -20 gen$$seed.log; exit 1; }; \
+	  grep '^res:' gen$$seed.log | tail -1; tail -1 gen$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	for run in $(RES_MODEL_RUNS); do \
 	  seed=$${run%%:*}; opts=$$(echo "$${run#*:}" | tr ',' ' '); \
