@@ -1314,9 +1314,14 @@ for ``cur_ctu_rs`` unless the last CTU end record was for that CTU, and
 writes the slice end record. Because ``abort`` is registered, an owner can
 still write a word in the detection cycle and in the abort cycle, and that
 word can start a record, so the ``DROP`` decision waits until no owner word
-enters the FIFO and ``res_rec_busy`` is low. The residual records that were
-complete before the error are therefore written ahead of the bad CTU end
-record, as the model writes them. A read error on the bitstream stream (``by_err`` from the
+enters the FIFO and neither owner holds a kept record (``res_rec_busy`` and
+``ctu_rec_busy`` low). The record queue of ``nel_ctu`` keeps, across an
+abort, the records that were complete in it before the abort cycle and drops
+the words of an unfinished record. Such a record can be waiting there behind
+the coefficient records of the previous transform block, which ``nel_res``
+still writes. The residual and coding-tree records that were complete
+before the error are therefore written ahead of the bad CTU end record, as
+the model writes them. A read error on the bitstream stream (``by_err`` from the
 feed) aborts in the same way with ``AXI_READ``. Its CTU end and slice end
 records carry ``cur_ctu_rs``, but the completion reports the CTU address as
 all ones, because the error is not tied to a CTU.
@@ -1859,7 +1864,9 @@ core outputs ``core_err`` (level until ``abort``) with
 ``nel_res`` takes ``tb_valid`` (pulse), ``tb_log2[2:0]``,
 ``tb_cidx[1:0]``, ``tb_scan[1:0]``, ``tb_ts_allowed``, ``tb_bypass``,
 ``tb_sdh``, and returns ``tb_done`` (pulse), ``res_rec_busy`` (level) and
-``res_err`` (pulse) with ``res_err_code[7:0]``.
+``res_err`` (pulse) with ``res_err_code[7:0]``. ``nel_ctu`` returns
+``ctu_rec_busy`` (level), high while its record queue holds words of
+complete records.
 
 Records from ``nel_ctu``, ``nel_res`` and the sequencer use
 ``*_rec_valid``, ``*_rec_kind[1:0]``, ``*_rec_data[63:0]``,

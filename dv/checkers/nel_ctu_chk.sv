@@ -132,11 +132,15 @@ module nel_ctu_chk (
   a_done_while_owned :
   assert property (@(posedge clk) disable iff (!rst_n || abort) tb_done |-> $past(owner_res));
 
-  // Records: whole records, started only with room, none while the residual unit writes
+  // Records: whole records, started only with room, none while the residual unit writes.
+  // A record being written at an abort goes on when the queue keeps it, and the queue is
+  // empty after the abort when it does not.
   logic        in_record;
   logic [11:0] words_left;
+  logic        abort_last;
   always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
+    abort_last <= rst_n && abort;
+    if (!rst_n) begin
       in_record  <= 1'b0;
       words_left <= '0;
     end else if (ctu_rec_valid) begin
@@ -147,6 +151,8 @@ module nel_ctu_chk (
         words_left <= words_left - 12'd1;
         in_record  <= !ctu_rec_last;
       end
+    end else if (abort_last && (rec_count == 4'd0)) begin
+      in_record <= 1'b0;
     end
   end
 

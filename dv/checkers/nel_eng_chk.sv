@@ -23,7 +23,7 @@ module nel_eng_seq_chk #(
     input logic [               1:0] own_rec_kind,
     input logic [              63:0] own_rec_data,
     input logic                      own_rec_last,
-    input logic                      res_rec_busy
+    input logic                      own_rec_busy
 );
 
   logic past_valid = 1'b0;
@@ -59,9 +59,10 @@ module nel_eng_seq_chk #(
   wire ctu_first = own_word && !own_in_record && (own_rec_data[7:0] == 8'h10);
   wire [17:0] ctu_addr = own_rec_data[37:20];
 
-  // A residual record that is being written at an abort is finished after it
+  // An owner record that is being written at an abort is finished after it when it was
+  // complete before the abort
   always @(posedge clk) begin
-    if (!rst_n || (abort && !res_rec_busy)) begin
+    if (!rst_n || (abort && !own_rec_busy)) begin
       own_in_record <= 1'b0;
     end else if (own_word) begin
       own_in_record <= !own_rec_last;
@@ -109,7 +110,7 @@ bind nel_eng_seq nel_eng_seq_chk #(
     .own_rec_kind (own_rec_kind),
     .own_rec_data (own_rec_data),
     .own_rec_last (own_rec_last),
-    .res_rec_busy (res_rec_busy)
+    .own_rec_busy (own_rec_busy)
 );
 
 // Record emission checkers

@@ -91,6 +91,7 @@ module nel_ctu #(
     output wire [           1:0] ctu_rec_kind,
     output wire [          63:0] ctu_rec_data,
     output wire                  ctu_rec_last,
+    output wire                  ctu_rec_busy,
     input  wire                  rec_afull
 );
   /* verilator lint_on UNUSEDPARAM */
@@ -362,6 +363,7 @@ module nel_ctu #(
       .push_n   (push_n),
       .push_data(push_data),
       .count    (rec_count),
+      .busy     (ctu_rec_busy),
       .rec_afull(rec_afull),
       .rec_valid(ctu_rec_valid),
       .rec_kind (ctu_rec_kind),

@@ -10,6 +10,7 @@ module nel_ctu_rec #(
     input  wire [     2:0] push_n,
     input  wire [4*65-1:0] push_data,
     output wire [     3:0] count,
+    output wire            busy,
     input  wire            rec_afull,
     output wire            rec_valid,
     output wire [     1:0] rec_kind,
@@ -29,6 +30,8 @@ module nel_ctu_rec #(
   reg  [       3:0] count_next;
   reg               in_record_reg;
   reg               in_record_next;
+  reg  [       3:0] open_reg;
+  reg  [       3:0] open_next;
 
   wire [WORD_W-1:0] head = mem_reg[rd_ptr_reg];
 
@@ -40,20 +43,38 @@ module nel_ctu_rec #(
   assign rec_last  = head[64];
   assign count     = count_reg;
 
+  // Words of complete records, which come before the words of an unfinished one
+  wire [3:0] kept = (count_reg > open_reg) ? count_reg - open_reg : 4'd0;
+  assign busy = (kept != 4'd0);
+
   // Pointers and count
+  integer w;
   always @(*) begin
     wr_ptr_next    = wr_ptr_reg + push_n[PTR_W-1:0];
     rd_ptr_next    = rd_ptr_reg + {{(PTR_W - 1) {1'b0}}, emit};
     count_next     = count_reg + {1'b0, push_n} - {3'b000, emit};
     in_record_next = in_record_reg;
+    open_next      = open_reg;
     if (emit) begin
       in_record_next = !head[64];
     end
+    for (w = 0; w < 4; w = w + 1) begin
+      if (w < push_n) open_next = push_data[w*WORD_W+64] ? 4'd0 : open_next + 4'd1;
+    end
+
+    // Keep the complete records at an abort, since their syntax was decoded before the
+    // error, and drop the words of an unfinished record and of the abort cycle
     if (abort) begin
-      wr_ptr_next    = {PTR_W{1'b0}};
-      rd_ptr_next    = {PTR_W{1'b0}};
-      count_next     = 4'd0;
-      in_record_next = 1'b0;
+      open_next = 4'd0;
+      if (kept != 4'd0) begin
+        wr_ptr_next = wr_ptr_reg - open_reg[PTR_W-1:0];
+        count_next  = kept - {3'b000, emit};
+      end else begin
+        wr_ptr_next    = {PTR_W{1'b0}};
+        rd_ptr_next    = {PTR_W{1'b0}};
+        count_next     = 4'd0;
+        in_record_next = 1'b0;
+      end
     end
   end
 
@@ -63,11 +84,13 @@ module nel_ctu_rec #(
       rd_ptr_reg    <= {PTR_W{1'b0}};
       count_reg     <= 4'd0;
       in_record_reg <= 1'b0;
+      open_reg      <= 4'd0;
     end else begin
       wr_ptr_reg    <= wr_ptr_next;
       rd_ptr_reg    <= rd_ptr_next;
       count_reg     <= count_next;
       in_record_reg <= in_record_next;
+      open_reg      <= open_next;
     end
   end
 

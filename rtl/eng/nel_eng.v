@@ -185,7 +185,11 @@ module nel_eng #(
   wire res_rec_last;
   wire rec_afull;
   wire res_rec_busy;
+  wire ctu_rec_busy;
   wire ctu_rec_hold = rec_afull || res_rec_busy;
+
+  // Owner records kept after an abort, which the sequencer waits for
+  wire own_rec_busy = res_rec_busy || ctu_rec_busy;
 
   // Picture fields
   wire [13:0] pic_width = pic_words[33:20];
@@ -381,7 +385,7 @@ module nel_eng #(
       .core_err        (core_err),
       .core_err_code   (core_err_code),
       .own_rec_valid   (own_rec_valid),
-      .res_rec_busy    (res_rec_busy),
+      .own_rec_busy    (own_rec_busy),
       .own_rec_kind    (own_rec_kind),
       .own_rec_data    (own_rec_data),
       .own_rec_last    (own_rec_last),
@@ -554,6 +558,7 @@ module nel_eng #(
       .ctu_rec_kind          (ctu_rec_kind),
       .ctu_rec_data          (ctu_rec_data),
       .ctu_rec_last          (ctu_rec_last),
+      .ctu_rec_busy          (ctu_rec_busy),
       .rec_afull             (ctu_rec_hold)
   );
 

@@ -71,7 +71,7 @@ module nel_eng_ctl #(
     output wire                      seg_running,
     // Records
     input  wire                      own_rec_valid,
-    input  wire                      res_rec_busy,
+    input  wire                      own_rec_busy,
     output reg                       item_valid,
     input  wire                      item_ready,
     output reg  [               1:0] item_kind,
@@ -426,8 +426,8 @@ module nel_eng_ctl #(
 
       M_DROP: begin
         // Wait out the owner words of the abort cycle, since one of them can start a record,
-        // and the residual records that were complete before the error
-        if (own_rec_valid || res_rec_busy) begin
+        // and the residual and coding-tree records that were complete before the error
+        if (own_rec_valid || own_rec_busy) begin
           state_next = M_DROP;
         end else if (in_record) begin
           item_valid = 1'b1;

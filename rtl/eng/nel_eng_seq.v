@@ -87,7 +87,7 @@ module nel_eng_seq #(
     input  wire [                                7:0] core_err_code,
     // Records
     input  wire                                       own_rec_valid,
-    input  wire                                       res_rec_busy,
+    input  wire                                       own_rec_busy,
     input  wire [                                1:0] own_rec_kind,
     input  wire [                               63:0] own_rec_data,
     input  wire                                       own_rec_last,
@@ -207,7 +207,7 @@ module nel_eng_seq #(
       .core_err_code  (core_err_code),
       .seg_running    (seg_running),
       .own_rec_valid  (own_rec_valid),
-      .res_rec_busy   (res_rec_busy),
+      .own_rec_busy   (own_rec_busy),
       .item_valid     (item_valid),
       .item_ready     (item_ready),
       .item_kind      (item_kind),

@@ -52,6 +52,7 @@ module tb_ctu;
   logic [2:0] tb_log2;
   logic [1:0] tb_cidx, tb_scan;
   logic rec_valid, rec_last;
+  logic rec_busy;
   logic [1:0] rec_kind;
   logic [63:0] rec_data;
 
@@ -165,6 +166,7 @@ module tb_ctu;
       .ctu_rec_kind          (rec_kind),
       .ctu_rec_data          (rec_data),
       .ctu_rec_last          (rec_last),
+      .ctu_rec_busy          (rec_busy),
       .rec_afull             (rec_afull)
   );
 
@@ -604,8 +606,12 @@ module tb_ctu;
     end
   endtask
 
+  // Records complete before an abort are still written after it, and a record left
+  // unfinished by the abort is dropped
+  logic abort_last;
   always @(posedge clk) begin
-    if (abort) begin
+    abort_last <= abort;
+    if (abort_last && !rec_busy && !rec_valid) begin
       got.delete();
     end else if (rst_n && rec_valid) begin
       got.push_back(rec_data);
@@ -668,6 +674,12 @@ module tb_ctu;
     abort = 1'b1;
     @(negedge clk);
     abort = 1'b0;
+    k = 0;
+    while ((rec_busy || rec_valid) && k < 1000) begin
+      @(negedge clk);
+      k++;
+    end
+    @(negedge clk);
     for (k = 0; k < 4; k++) begin
       if (owner_res || tb_valid || seg_end || seg_err || ctu_done || rec_valid ||
           c0_op != `NEL_OP_NONE || c1_op != `NEL_OP_NONE) begin

@@ -291,7 +291,7 @@ module tb_eng_seq;
       .core_err        (core_err),
       .core_err_code   (`NEL_ERR_OVERRUN),
       .own_rec_valid   (own_rec_valid),
-      .res_rec_busy    (1'b0),
+      .own_rec_busy    (1'b0),
       .own_rec_kind    (own_rec_kind),
       .own_rec_data    (own_rec_data),
       .own_rec_last    (own_rec_last),
