@@ -1354,7 +1354,11 @@ pictures. In four of them the first slice segment of each picture has more
 than 16 entry points (18 with wavefronts, 19 with tiles), and in two of
 these the ``end_of_slice_segment_flag`` of that segment's last CTU is coded
 as 0. For those two the test also checks that the model reports
-``END_MISSING`` for every picture. Two more hold escape levels past the
+``END_MISSING`` for every picture. One stream is cut short in the slice data
+of its second picture, one bin after a transform unit whose record waits in
+the record queue of ``nel_ctu`` behind the coefficient records of the
+previous transform block, so that record must still be written after the
+``OVERRUN``. Two more hold escape levels past the
 range. Their levels of 32764 to 32772 in one stream are caught only by the
 range check of their sub-block (``LEVEL_RANGE``), and most of their levels
 of 32600 to 34000 in the other pass the prefix limit (``PREFIX_LIMIT``).

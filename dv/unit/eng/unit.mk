@@ -93,6 +93,11 @@ ENG_MODEL_DAMAGED := \
   levels_range~1~--ctb,32,--escapes,--density,30,--frames,2,--escape-levels,32764,32772~04 \
   levels_prefix~2~--ctb,32,--escapes,--density,30,--frames,2,--escape-levels,32600,34000~06
 
+# Encoder streams cut short: name, encoder seed, encoder options, bytes kept. The cut falls
+# in the second picture's slice data, one bin after a TU whose record waits behind the
+# previous TU's coefficient records, so that record must still be written after the OVERRUN.
+ENG_MODEL_CUT := \
+  tu_overrun~5~--width,64,--height,32,--ctb,16,--max-tb,3,--escapes,--density,90,--frames,2~1086
 # Descriptor read errors: name, stream, first beat and count of error responses in a row
 # (more than three in a row give the picture up; beat 9 of tsrc64_q22 falls in the read-ahead
 # of the second picture while the first decodes; beats 8 and 9 of wpp18ep and tiles20 fall in the
@@ -142,6 +147,13 @@ $(ENG_MODEL_MANIFEST): $(NELMODEL) dv/unit/eng/unit.mk
 	  echo "test_eng_model: making damaged stream $$name, seed $$seed, $$opts"; \
 	  $(NELMODEL) encode --seed $$seed $$opts -o $$name.bin >/dev/null || exit 1; \
 	  echo "$$name $(ENG_MODEL_BUILD)/streams/$$name.bin expect=$$4" >>$@.new; \
+	done; \
+	for spec in $(ENG_MODEL_CUT); do \
+	  set -- $$(echo "$$spec" | tr '~' ' '); name=$$1; seed=$$2; opts=$$(echo "$$3" | tr ',' ' '); \
+	  echo "test_eng_model: making cut stream $$name, seed $$seed, $$opts, first $$4 bytes"; \
+	  $(NELMODEL) encode --seed $$seed $$opts -o $$name.full.bin >/dev/null || exit 1; \
+	  head -c $$4 $$name.full.bin >$$name.bin; \
+	  echo "$$name $(ENG_MODEL_BUILD)/streams/$$name.bin" >>$@.new; \
 	done; \
 	for spec in $(ENG_MODEL_ERRORS); do \
 	  set -- $$(echo "$$spec" | tr '~' ' '); \
