@@ -836,9 +836,9 @@ its record is written. After either error ``res_err`` pulses once and
 
 Synthesis of ``nel_res`` alone (``make synth_unit UNIT=nel_res``) at the
 ASAP7 slow corner with the project constraints, 650 ps port budgets, meets
-450 MHz with 28 ps to spare by the layout estimate, with about 16,700
-cells. The latest path runs from the record writer's bank select to
-``res_rec_data``. The bypass results follow the late inputs through a
+450 MHz with 13 ps to spare by the layout estimate, with about 15,650
+cells. The latest path runs from the scan order register to
+``res_c0_ctx``. The bypass results follow the late inputs through a
 16-way selection.
 
 The unit test (``make test_res``) replays bin traces against ``nel_res``
