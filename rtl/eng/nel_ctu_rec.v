@@ -47,20 +47,33 @@ module nel_ctu_rec #(
   wire [3:0] kept = (count_reg > open_reg) ? count_reg - open_reg : 4'd0;
   assign busy = (kept != 4'd0);
 
-  // Pointers and count
+  // Find the words pushed after the last record end of this cycle, so that the late push
+  // only selects a constant or the sum with the register
+  reg tail_found;
+  reg [3:0] tail_words;
   integer w;
+  always @(*) begin
+    tail_found = 1'b0;
+    tail_words = 4'd0;
+    for (w = 0; w < 4; w = w + 1) begin
+      if ((w < push_n) && push_data[w*WORD_W+64]) begin
+        tail_found = 1'b1;
+        tail_words = {1'b0, push_n} - 4'd1 - w[3:0];
+      end
+    end
+  end
+
+  // Pointers and count
   always @(*) begin
     wr_ptr_next    = wr_ptr_reg + push_n[PTR_W-1:0];
     rd_ptr_next    = rd_ptr_reg + {{(PTR_W - 1) {1'b0}}, emit};
     count_next     = count_reg + {1'b0, push_n} - {3'b000, emit};
     in_record_next = in_record_reg;
-    open_next      = open_reg;
     if (emit) begin
       in_record_next = !head[64];
     end
-    for (w = 0; w < 4; w = w + 1) begin
-      if (w < push_n) open_next = push_data[w*WORD_W+64] ? 4'd0 : open_next + 4'd1;
-    end
+    if (tail_found) open_next = tail_words;
+    else open_next = open_reg + {1'b0, push_n};
 
     // Keep the complete records at an abort, since their syntax was decoded before the
     // error, and drop the words of an unfinished record and of the abort cycle
