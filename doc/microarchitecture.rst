@@ -737,6 +737,15 @@ across the abort so that the writer and the next block agree on the bank
 order. A kept bank that is found out of range is dropped without an error,
 since the segment has already failed.
 
+A sub-block counts as closed before the abort when its last bin fires in an
+earlier cycle than the one in which ``abort`` is high. Its bank is kept
+whole, because the one or two levels that end in its last cycle are written
+into the bank in the next cycle, which may be the abort cycle itself. A
+sub-block whose last bin fires in the abort cycle is dropped. A slice data
+error that a bin raises is flagged in the cycle after that bin, and
+``abort`` follows a cycle later, so the sub-block that holds the error bin
+is never closed before the abort.
+
 A block in which a ``coeff_abs_level_remaining`` prefix reached 13 is an
 exception. Only such a prefix can give a level outside 16 bits, so after
 its last bin ``nel_res`` presents ``NONE`` with reason ``RECORD`` until every
@@ -746,7 +755,7 @@ bin until the writer has checked its bank. A ``LEVEL_RANGE`` error is
 therefore raised after the last bin of its sub-block, with no bin of the
 next sub-block decoded, and always while the block still owns S1.
 
-The unit is split into seven parts.
+The unit is split into ten parts.
 
 .. list-table::
    :header-rows: 1
@@ -761,6 +770,12 @@ The unit is split into seven parts.
      - last position registers, the sub-block queue, coded sub-block flags of the block and the significance pass state
    * - ``nel_res_byp``
      - bypass FSM beside S2: last position suffixes, and the signs and ``coeff_abs_level_remaining`` codes of a sub-block
+   * - ``nel_res_byp_walk``
+     - the bin pattern walk of the bypass FSM
+   * - ``nel_res_byp_suffix``
+     - suffix lengths and Rice raise tables of the bypass FSM, prepared a cycle ahead
+   * - ``nel_res_byp_level``
+     - the coefficient list of the bypass FSM and its finished levels
    * - ``nel_res_rec``
      - two sub-block banks, level reconstruction, sign data hiding and the coefficient record writer
    * - ``nel_res_look``
@@ -822,18 +837,40 @@ Bypass FSM
 
 The signs and the ``coeff_abs_level_remaining`` codes of a sub-block form
 one bypass group, so the last sign bins and the first code share a cycle.
-``nel_res_byp`` owns the group state: signs left, the list of coefficients
-still needing a code with their base levels, the Rice parameter, the prefix
-count, the suffix bins left and a 32-bit suffix accumulator. It updates them
-at the edge where the bins resolve. A code may start and end at any bin of
-a cycle, and the Rice parameter update of the version 1 rule (H.265
-9.3.3.11) is applied at that edge, so the next code needs no extra cycle.
+``nel_res_byp`` owns the group state: signs left, the Rice parameter, the
+prefix count, the suffix bins left and a 16-bit suffix accumulator. It
+updates them at the edge where the bins resolve. A code may start and end at
+any bin of a cycle, and the Rice parameter update of the version 1 rule
+(H.265 9.3.3.11) is applied at that edge, so the next code needs no extra
+cycle. Three child modules do the work around that state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``nel_res_byp_walk``
+     - finds where each pattern of the four bins stops, gives ``res_byp_used`` and ``res_byp_done``, and walks the patterns to the node reached after ``s2_byp_n`` bins
+   * - ``nel_res_byp_suffix``
+     - prepares, at the previous edge, the suffix length and the Rice raise table of the current code for each count of prefix ones in the cycle
+   * - ``nel_res_byp_level``
+     - holds the list of coefficients still needing a code with the base levels of its first three entries, and registers the one or two levels that end in a cycle for the bank write in the next cycle
+
+The Rice parameter tables that the walk and the suffix preparation share
+(suffix length and raise table) are functions in ``nel_res_rice.vh``.
 
 Up to two codes end in one cycle. When a second code ends, the cycle's use
 ends after its last bin, and ``res_byp_used`` can then be below
 ``s2_byp_n`` without ``res_byp_done``. An escape code may span any number of
-cycles. ``PREFIX_LIMIT`` is raised when the 32nd prefix bin equal to 1 is
-decoded, so the longest legal prefix is 31 ones and a zero.
+cycles. The prefix limit of ``PREFIX_LIMIT`` (18 - cRiceParam ones for
+cRiceParam 0 to 4) is a table with one entry per Rice parameter, worked out
+by a constant function from the level range, and the limit of the current
+code is picked by the one-hot Rice parameter, so no adder feeds the walk. A
+code that passes the limit has at most 14 suffix bits, which the 16-bit
+accumulator holds. A group stopped at the limit never reports
+``res_byp_done``, so no sub-block is closed by the bins that follow the
+error bin, and ``nel_res`` raises ``res_err`` in the next cycle, so the
+engine does not count those bins.
 
 The late inputs only select among finished results. For each of the 16
 patterns of the four bins, the FSM finds from flags of its registered state
@@ -883,9 +920,9 @@ its record is written. After either error ``res_err`` pulses once and
 
 Synthesis of ``nel_res`` alone (``make synth_unit UNIT=nel_res``) at the
 ASAP7 slow corner with the project constraints, 650 ps port budgets, meets
-450 MHz with 28 ps to spare by the layout estimate, with about 16,700
-cells. The latest path runs from the record writer's bank select to
-``res_rec_data``. The bypass results follow the late inputs through a
+450 MHz with 13 ps to spare by the layout estimate, with about 15,650
+cells. The latest path runs from the scan order register to
+``res_c0_ctx``. The bypass results follow the late inputs through a
 16-way selection.
 
 The unit test (``make test_res``) replays bin traces against ``nel_res``
@@ -894,7 +931,11 @@ the late inputs before their real values to check that no candidate
 depends on them, and compares every coefficient record word. Its traces
 come from a generator of random coefficient blocks (every size, component,
 scan order, transform skip, bypass, sign hiding, levels up to 32767 and
-both errors) and from the reference model's streams.
+both errors) and from the reference model's streams. Two generated runs
+abort half of the good blocks, each one to three cycles after one of its
+first three sub-blocks closes or at a random cycle. They check that the
+records written after the abort are the model's records of exactly the
+sub-blocks closed before it, whole and in order, and then replay the block.
 
 The unit test sets ``TAIL_OVERLAP`` to 1. The same test replays intra-only libx265 streams (two pictures each,
 decoded by the reference model into traces) with ``s2_fire`` always high,
@@ -1366,9 +1407,14 @@ for ``cur_ctu_rs`` unless the last CTU end record was for that CTU, and
 writes the slice end record. Because ``abort`` is registered, an owner can
 still write a word in the detection cycle and in the abort cycle, and that
 word can start a record, so the ``DROP`` decision waits until no owner word
-enters the FIFO and ``res_rec_busy`` is low. The residual records that were
-complete before the error are therefore written ahead of the bad CTU end
-record, as the model writes them. A read error on the bitstream stream (``by_err`` from the
+enters the FIFO and neither owner holds a kept record (``res_rec_busy`` and
+``ctu_rec_busy`` low). The record queue of ``nel_ctu`` keeps, across an
+abort, the records that were complete in it before the abort cycle and drops
+the words of an unfinished record. Such a record can be waiting there behind
+the coefficient records of the previous transform block, which ``nel_res``
+still writes. The residual and coding-tree records that were complete
+before the error are therefore written ahead of the bad CTU end record, as
+the model writes them. A read error on the bitstream stream (``by_err`` from the
 feed) aborts in the same way with ``AXI_READ``. Its CTU end and slice end
 records carry ``cur_ctu_rs``, but the completion reports the CTU address as
 all ones, because the error is not tied to a CTU.
@@ -1388,7 +1434,7 @@ from a memory with 4 to 40 cycles of latency and random gaps, withholds
 model writes for each picture into the record buffer, dispatches every
 picture as soon as the engine takes it, and compares the CTU section word
 by word and the completion's error, error CTU and bins with the model. It
-runs 20 libx265 streams, 28 random-syntax encoder streams and 15 runs with
+runs 20 libx265 streams, 30 random-syntax encoder streams and 15 runs with
 descriptor read errors, some of which give the picture up. Four of these
 runs read the damaged streams described below, so a picture has both a read
 error and a segment that ends in ``END_MISSING``. When such a picture
@@ -1406,7 +1452,16 @@ pictures. In four of them the first slice segment of each picture has more
 than 16 entry points (18 with wavefronts, 19 with tiles), and in two of
 these the ``end_of_slice_segment_flag`` of that segment's last CTU is coded
 as 0. For those two the test also checks that the model reports
-``END_MISSING`` for every picture. For each stream the test prints the bins per busy cycle and the
+``END_MISSING`` for every picture. One stream is cut short in the slice data
+of its second picture, one bin after a transform unit whose record waits in
+the record queue of ``nel_ctu`` behind the coefficient records of the
+previous transform block, so that record must still be written after the
+``OVERRUN``. Two more hold escape levels past the
+range. Their levels of 32764 to 32772 in one stream are caught only by the
+range check of their sub-block (``LEVEL_RANGE``), and most of their levels
+of 32600 to 34000 in the other pass the prefix limit (``PREFIX_LIMIT``).
+The test checks that the model reports that error for every picture of
+these streams. For each stream the test prints the bins per busy cycle and the
 ``NONE`` cycles by reason. The default-GOP streams whose names end in
 ``_q22_gop`` and ``_q37_gop`` form the two throughput sets. The test fails
 when one of them decodes fewer than 1.0 (QP 22) or 0.8 (QP 37) bins per
@@ -1911,7 +1966,9 @@ core outputs ``core_err`` (level until ``abort``) with
 ``nel_res`` takes ``tb_valid`` (pulse), ``tb_log2[2:0]``,
 ``tb_cidx[1:0]``, ``tb_scan[1:0]``, ``tb_ts_allowed``, ``tb_bypass``,
 ``tb_sdh``, and returns ``tb_done`` (pulse), ``res_rec_busy`` (level) and
-``res_err`` (pulse) with ``res_err_code[7:0]``.
+``res_err`` (pulse) with ``res_err_code[7:0]``. ``nel_ctu`` returns
+``ctu_rec_busy`` (level), high while its record queue holds words of
+complete records.
 
 Records from ``nel_ctu``, ``nel_res`` and the sequencer use
 ``*_rec_valid``, ``*_rec_kind[1:0]``, ``*_rec_data[63:0]``,

@@ -15,8 +15,8 @@ module nel_res #(
     input  wire                  tb_bypass,
     input  wire                  tb_sdh,
     output wire                  tb_done,
-    output reg                   res_err,
-    output reg  [           7:0] res_err_code,
+    output wire                  res_err,
+    output wire [           7:0] res_err_code,
     output wire [ `NEL_OP_W-1:0] res_c0_op,
     output wire [`NEL_CTX_W-1:0] res_c0_ctx,
     output wire [           2:0] res_c0_n,
@@ -98,7 +98,7 @@ module nel_res #(
   wire [3:0] pend_rank;
   wire [5:0] pend_prefix;
   wire [2:0] pend_rice;
-  wire [31:0] pend_acc;
+  wire [15:0] pend_acc;
   wire [1:0] pend_base;
   wire prefix_err;
   wire [1:0] bank_free;
@@ -159,9 +159,10 @@ module nel_res #(
   // record sources on res_rec_busy, and never after a possible level overflow
   wire hold_tail = risky || (TAIL_OVERLAP == 0);
 
-  // Hold a closed sub-block after a possible level overflow until the writer
-  // has checked it, so LEVEL_RANGE stops decoding at the sub-block's last bin
-  wire hold_sub = risky;
+  // Hold a closed sub-block other than the DC one after a possible level
+  // overflow until the writer has checked it, so LEVEL_RANGE stops decoding
+  // at the sub-block's last bin. The DC sub-block waits in TAIL instead.
+  wire close_hold = !cur_dc && risky;
 
   // Last prefix ends
   wire [3:0] ypre0 = k_reg;
@@ -203,7 +204,8 @@ module nel_res #(
       .need_any     (need_any),
       .sign_n       (sign_n),
       .hold_tail    (hold_tail),
-      .hold_sub     (hold_sub),
+      .close_hold   (close_hold),
+      .group_error  (prefix_err),
       .rec_idle     (rec_idle),
       .c0_op        (res_c0_op),
       .c0_ctx       (res_c0_ctx),
@@ -240,7 +242,6 @@ module nel_res #(
 
   // Leave a sub-block for the next one in scan order
   wire [4:0] leave_phase = !cur_dc ? (nxt_dc ? P_SIG : P_CSBF) : hold_tail ? P_TAIL : P_RET;
-  wire close_hold = !cur_dc && hold_sub;
 
   always @(*) begin
     phase_next = phase_reg;
@@ -430,7 +431,7 @@ module nel_res #(
       P_HOLD: begin
         if (s2_fire && rec_idle) begin
           adv = 1'b1;
-          phase_next = nxt_dc ? P_SIG : P_CSBF;
+          phase_next = leave_phase;
         end
       end
       P_TAIL: begin
@@ -451,16 +452,10 @@ module nel_res #(
       phase_reg <= P_IDLE;
       ts_flag_reg <= 1'b0;
       err_seen_reg <= 1'b0;
-      res_err <= 1'b0;
-      res_err_code <= `NEL_ERR_NONE;
     end else begin
       phase_reg <= phase_next;
       ts_flag_reg <= ts_flag_next;
       err_seen_reg <= err_seen_reg || prefix_err || level_err;
-      res_err <= (prefix_err || level_err) && !err_seen_reg;
-      if ((prefix_err || level_err) && !err_seen_reg) begin
-        res_err_code <= prefix_err ? `NEL_ERR_PREFIX_LIMIT : `NEL_ERR_LEVEL_RANGE;
-      end
     end
   end
 
@@ -538,33 +533,33 @@ module nel_res #(
   );
 
   nel_res_byp u_byp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clr        (abort),
-      .blk_start  (blk_start),
-      .group_kind (group_kind),
-      .s2_fire    (s2_fire),
-      .s2_byp_bits(s2_byp_bits),
-      .s2_byp_n   (s2_byp_n),
-      .count_load (count_load),
-      .count_value(count_value),
-      .rem_load   (rem_load),
-      .rem_need   (need_load),
-      .rem_g1_rank(g1first_reg),
-      .rem_g1_any (any_g1_reg),
-      .byp_used   (byp_used),
-      .byp_done   (byp_done),
-      .risky      (risky),
-      .pend_valid (pend_valid),
-      .pend_rank  (pend_rank),
-      .pend_prefix(pend_prefix),
-      .pend_rice  (pend_rice),
-      .pend_acc   (pend_acc),
-      .pend_base  (pend_base),
-      .pend2_valid(pend2_valid),
-      .pend2_rank (pend2_rank),
-      .pend2_abs  (pend2_abs),
-      .prefix_err (prefix_err)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .clr                    (abort),
+      .block_start            (blk_start),
+      .group_kind             (group_kind),
+      .s2_fire                (s2_fire),
+      .s2_byp_bits            (s2_byp_bits),
+      .s2_byp_n               (s2_byp_n),
+      .count_load             (count_load),
+      .count_value            (count_value),
+      .remaining_load         (rem_load),
+      .remaining_need         (need_load),
+      .remaining_greater1_rank(g1first_reg),
+      .remaining_greater1_any (any_g1_reg),
+      .byp_used               (byp_used),
+      .byp_done               (byp_done),
+      .risky                  (risky),
+      .level_valid            (pend_valid),
+      .level_rank             (pend_rank),
+      .level_prefix           (pend_prefix),
+      .level_rice             (pend_rice),
+      .level_suffix           (pend_acc),
+      .level_base             (pend_base),
+      .level2_valid           (pend2_valid),
+      .level2_rank            (pend2_rank),
+      .level2_value           (pend2_abs),
+      .prefix_error           (prefix_err)
   );
 
   nel_res_rec u_rec (
@@ -613,6 +608,12 @@ module nel_res #(
   assign res_byp_used = byp_used;
   assign res_byp_done = byp_done;
   assign res_rec_busy = !rec_idle;
+
+  // Raise an error in the cycle after the bin that caused it, so that the operation S2
+  // fires in that cycle is not counted as a decoded bin
+  assign res_err = (prefix_err || level_err) && !err_seen_reg;
+  assign res_err_code = !res_err ? `NEL_ERR_NONE :
+      prefix_err ? `NEL_ERR_PREFIX_LIMIT : `NEL_ERR_LEVEL_RANGE;
   assign tb_done = (phase_reg == P_RET);
 
 endmodule
