@@ -164,28 +164,32 @@ Source 0 is the header path, source ``1 + e`` engine ``e``.
      - for counters: the source has an item and ``rs_ready`` is low
 
 ``nel_out`` commits a record only when its last word arrives. ``DROP``
-discards the words of an unfinished record. A record that does not fit
-between the current offset and the buffer end is discarded, and so is
-everything after it up to ``CLOSE``, and the job's ``done_error`` becomes
-``REC_OVERFLOW``. Committed words are packed per source into 256-byte
-aligned bursts. A partial burst is written when ``CLOSE`` arrives, with
-``WSTRB`` covering only the words written. No byte is written twice. A
-source may send the ``OPEN`` of its next job before the ``done`` of the
-previous one; ``nel_out`` keeps the ``done`` reports in order per source.
+discards the words of an unfinished record. The first word of a record gives
+the number of words that follow it ([19:8]), and the source must end the
+record on exactly that word. The record is checked against the buffer end at
+that first word: a record whose whole length does not fit between the
+current offset and the buffer end is discarded, and so is everything after
+it up to ``CLOSE``, and the job's ``done_error`` becomes ``REC_OVERFLOW``.
+The check is made even when the record would later have been dropped.
+Committed words are packed per source into 256-byte aligned bursts. A
+partial burst is written when ``CLOSE`` arrives, with ``WSTRB`` covering only
+the words written. No byte is written twice. A source may send the ``OPEN``
+of its next job before the ``done`` of the previous one; ``nel_out`` keeps the
+``done`` reports in order per source.
 
-The bound check is made word by word. The first word that would pass the
-buffer end marks the overflow, even when its record would later have been
-dropped. An ``OPEN`` is held until the previous job's words have all left
-the packing buffer. A ``WORD`` or ``DROP`` outside a job and a ``CLOSE``
-without ``OPEN`` are discarded, and words of a record left unfinished at
-``CLOSE`` are dropped.
+An ``OPEN`` is held until the previous job's words have all left the packing
+buffer. A ``WORD`` or ``DROP`` outside a job and a ``CLOSE`` without ``OPEN``
+are discarded, and words of a record left unfinished at ``CLOSE`` are
+dropped.
 
 The packing buffer holds 64 words. A record longer than that can only be
 written before its last word arrives, so when the buffer holds nothing but
 one unfinished record and no burst can be formed, the words received so far
-are committed. A later ``DROP`` or overflow of that record then discards
-only the words after that point. Records of the CTU section (at most 8
-words) are never affected.
+are committed. Such a record has already been checked to fit, so an overflow
+never cuts it. A source must not drop a record of more than 32 words or
+leave one unfinished at ``CLOSE``, since its words may already be in memory.
+The header path never does, and records of the CTU section (at most 8 words)
+are never committed early.
 
 Header mode of ``nel_nal`` to ``nel_hdr``
 -----------------------------------------
@@ -1419,12 +1423,18 @@ two-entry item FIFO and a 512-byte packing buffer made of two 32-word
      - start of the next burst
    * - ``room``, ``room_commit``
      - bytes left before the buffer end, from ``cursor`` and from ``commit``
+   * - ``in_record``
+     - the first word of a record has been taken and its last has not
    * - ``occ``, ``inflight``
      - words held in the packing buffer, and those of them already given to a burst
    * - ``issued``, ``received``
      - bursts issued and write responses received, modulo 256
    * - closed-job queue
      - two jobs waiting for write responses, each with its last burst number, bytes and error
+
+A ``WORD`` taken while ``in_record`` is low starts a record, and its length
+field is compared with ``room``. A record that does not fit sets the overflow
+state at once, before any of its words enters the packing buffer.
 
 A burst is offered when the committed words reach the end of the block that
 holds ``drain``, or during ``CLOSE`` when committed words remain. The

@@ -126,9 +126,12 @@ module nel_out_chk #(
   endgenerate
 
   // Proof properties, mirrored by the proof harness in dv/formal. A word reaches W only after
-  // its record is committed, once, at its offset, inside the buffer of a job still open.
+  // its record is committed, once, at its offset, inside the buffer of a job still open. A
+  // record is checked against the buffer end at its first word, so a record that fits may have
+  // its words committed early when it fills the packing buffer.
   localparam int A = AXI_ADDR_WIDTH;
   localparam int SPILL_WORDS = 32;
+  localparam int SPILL_LIMIT = SPILL_WORDS;
 
   longint win_lo_q[NUM_SOURCES][$];
   longint win_hi_q[NUM_SOURCES][$];
@@ -137,6 +140,10 @@ module nel_out_chk #(
   longint buf_end[NUM_SOURCES];
   logic [NUM_SOURCES-1:0] job_open;
   logic [NUM_SOURCES-1:0] job_overflow;
+  int rec_left[NUM_SOURCES];
+  int rec_length[NUM_SOURCES];
+  logic [NUM_SOURCES-1:0] length_bad;
+  logic [NUM_SOURCES-1:0] long_cut;
   longint pend_addr_q[NUM_SOURCES][$];
   logic [63:0] pend_data_q[NUM_SOURCES][$];
   logic [64:0] expect_q[longint][$];
@@ -191,7 +198,15 @@ module nel_out_chk #(
       wr_beat <= 0;
       job_open <= '0;
       job_overflow <= '0;
+      length_bad <= '0;
+      long_cut <= '0;
+      for (int t = 0; t < NUM_SOURCES; t++) begin
+        rec_left[t] = -1;
+        rec_length[t] = 0;
+      end
     end else begin
+      length_bad <= '0;
+      long_cut <= '0;
       // Retire the written words
       if (m_axi_wvalid && m_axi_wready && wr_addr_q.size() > 0) begin
         for (int h = 0; h < 2; h++) begin
@@ -227,14 +242,24 @@ module nel_out_chk #(
               buf_end[t] = longint'(rs_base[A*t+:A]) + longint'(rs_size[32*t+:32]);
               job_open[t] <= 1'b1;
               job_overflow[t] <= 1'b0;
+              rec_left[t] = -1;
               pend_addr_q[t].delete();
               pend_data_q[t].delete();
               win_lo_q[t].push_back(longint'(rs_base[A*t+:A]));
               win_hi_q[t].push_back(buf_end[t]);
             end
             2'd0: begin
+              // The first word gives the words that follow, and the record ends exactly there
+              logic first;
+              first = (rec_left[t] < 0);
+              if (first) begin
+                rec_length[t] = int'(rs_data[64*t+8+:12]);
+                rec_left[t] = rec_length[t];
+              end
+              if (rs_last[t] != (rec_left[t] == 0)) length_bad[t] <= 1'b1;
+              rec_left[t] = rs_last[t] ? -1 : rec_left[t] - 1;
               if (job_open[t] && !job_overflow[t]) begin
-                if (cursor[t] + 8 > buf_end[t]) begin
+                if (first && cursor[t] + 8 * (longint'(rec_length[t]) + 1) > buf_end[t]) begin
                   job_overflow[t] <= 1'b1;
                   pend_addr_q[t].delete();
                   pend_data_q[t].delete();
@@ -243,8 +268,8 @@ module nel_out_chk #(
                   pend_addr_q[t].push_back(cursor[t]);
                   pend_data_q[t].push_back(rs_data[64*t+:64]);
                   cursor[t] = cursor[t] + 8;
-                  // A record that fills the packing buffer may be committed early, so its words
-                  // are allowed until a later word takes the same address
+                  // A record that fills the packing buffer is committed early, so its words are
+                  // allowed until a later word takes the same address
                   if (rs_last[t]) begin
                     foreach (pend_addr_q[t][i]) begin
                       longint key;
@@ -276,6 +301,8 @@ module nel_out_chk #(
               end
             end
             default: begin
+              if (rec_left[t] >= 0 && rec_length[t] >= SPILL_LIMIT) long_cut[t] <= 1'b1;
+              rec_left[t] = -1;
               if (job_open[t] && !job_overflow[t]) cursor[t] = commit[t];
               pend_addr_q[t].delete();
               pend_data_q[t].delete();
@@ -286,6 +313,13 @@ module nel_out_chk #(
       end
     end
   end
+
+  // Every record ends on the word its first word announces, and a record that can outgrow the
+  // packing buffer is never dropped or left unfinished at CLOSE
+  a_record_length :
+  assert property (@(posedge clk) disable iff (!rst_n) length_bad == '0);
+  a_long_record_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) long_cut == '0);
 
   a_w_committed :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> beat_expected);

@@ -104,13 +104,15 @@ module nel_out_formal (
 `endif
   end
 
-  // Sources send one job at a time, records of at most eight words and aligned buffers
+  // Sources send one job at a time, records of at most eight words with their length in the
+  // first word, and aligned buffers
   localparam JOB_IDLE = 2'd0;
   localparam JOB_OPEN = 2'd1;
   localparam JOB_CLOSED = 2'd2;
 
   logic [NUM_SOURCES-1:0][1:0] job_state;
   logic [NUM_SOURCES-1:0][3:0] rec_words;
+  logic [NUM_SOURCES-1:0][3:0] rec_length;
   logic [NUM_SOURCES-1:0][A-1:0] job_base;
   logic [NUM_SOURCES-1:0][A:0] job_end;
   logic [NUM_SOURCES-1:0] rs_wait;
@@ -154,7 +156,13 @@ module nel_out_formal (
         if (rs_valid[g] && kind == `NEL_RK_CLOSE) assume (job_state[g] == JOB_OPEN);
         if (rs_valid[g] && kind == `NEL_RK_WORD) begin
           assume (job_state[g] == JOB_OPEN);
-          if (rec_words[g] == MAX_RECORD - 1) assume (rs_last[g]);
+          // The first word gives the words that follow, and the record ends there
+          if (rec_words[g] == 4'd0) begin
+            assume (rs_data[64*g+8+:12] < MAX_RECORD);
+            assume (rs_last[g] == (rs_data[64*g+8+:12] == 12'd0));
+          end else begin
+            assume (rs_last[g] == (rec_words[g] == rec_length[g]));
+          end
           assume (rs_data[64*g+:64] != magic_word || (track_now && !tracked && g == 1));
         end
         if (rs_valid[g] && kind == `NEL_RK_DROP) assume (job_state[g] == JOB_OPEN);
@@ -173,7 +181,10 @@ module nel_out_formal (
                 job_end[g]   <= {1'b0, base} + {2'd0, size};
                 rec_words[g] <= 4'd0;
               end
-              `NEL_RK_WORD: rec_words[g] <= rs_last[g] ? 4'd0 : rec_words[g] + 1'b1;
+              `NEL_RK_WORD: begin
+                rec_words[g] <= rs_last[g] ? 4'd0 : rec_words[g] + 1'b1;
+                if (rec_words[g] == 4'd0) rec_length[g] <= rs_data[64*g+8+:4];
+              end
               `NEL_RK_DROP: rec_words[g] <= 4'd0;
               default: job_state[g] <= JOB_CLOSED;
             endcase
@@ -194,8 +205,11 @@ module nel_out_formal (
   logic [A-1:0] trk_addr;
   logic [1:0] trk_writes;
 
+  // A record is checked against the buffer end at its first word
   wire src_word = rs_fire[1] && rs_kind[3:2] == `NEL_RK_WORD;
-  wire word_fits = cursor + (A + 1)'(8) <= job_end[1];
+  wire src_first = rec_words[1] == 4'd0;
+  wire [A:0] record_end = cursor + {(A - 15)'(0), rs_data[64+8+:12], 3'd0} + (A + 1)'(8);
+  wire word_fits = !src_first || record_end <= job_end[1];
   wire word_kept = src_word && !overflow && word_fits;
   wire trk_start = word_kept && track_now && !tracked && rs_data[127:64] == magic_word;
 

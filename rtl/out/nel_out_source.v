@@ -82,6 +82,8 @@ module nel_out_source #(
   reg          closing_next;
   reg          overflow_reg;
   reg          overflow_next;
+  reg          in_record_reg;
+  reg          in_record_next;
   reg  [A-1:0] cursor_reg;
   reg  [A-1:0] cursor_next;
   reg  [A-1:0] commit_reg;
@@ -165,6 +167,12 @@ module nel_out_source #(
   wire       b_to_wait1 = !b_to_wait0 && wait_valid_reg[1] && (received_reg != wait_end_reg[1]);
   wire       wait0_done = wait_valid_reg[0] && (received_reg == wait_end_reg[0]);
 
+  // Bytes of the record that starts with the head word
+  wire [11:0] item_length = item_data[`NEL_REC_LEN_LSB+:12];
+  wire [12:0] record_words = {1'b0, item_length} + 13'd1;
+  wire [31:0] record_bytes = {16'd0, record_words, 3'd0};
+  wire        record_fits = (record_bytes <= room_reg);
+
   // A buffer full of one unfinished record, with nothing to drain
   wire       spill = (occ_reg == BUF_FULL) && (inflight_reg == 7'd0) && !burst_ready;
 
@@ -172,6 +180,7 @@ module nel_out_source #(
     open_next = open_reg;
     closing_next = closing_reg;
     overflow_next = overflow_reg;
+    in_record_next = in_record_reg;
     cursor_next = cursor_reg;
     commit_next = commit_reg;
     drain_next = drain_reg;
@@ -213,6 +222,7 @@ module nel_out_source #(
             item_take = 1'b1;
             open_next = 1'b1;
             overflow_next = 1'b0;
+            in_record_next = 1'b0;
             cursor_next = item_base + {{(A - 32) {1'b0}}, item_offset};
             commit_next = cursor_next;
             drain_next = cursor_next;
@@ -226,20 +236,17 @@ module nel_out_source #(
         `NEL_RK_WORD: begin
           if (!open_reg || overflow_reg) begin
             item_take = 1'b1;
-          end else if (room_reg == 32'd0) begin
+          end else if (!in_record_reg && !record_fits) begin
             // Discard the record that does not fit and all that follows
             item_take = 1'b1;
             overflow_next = 1'b1;
             if (job_error_reg == 8'd0) begin
               job_error_next = ERR_REC_OVERFLOW;
             end
-            cursor_next = commit_reg;
-            room_next = room_commit_reg;
-            occ_next = occ_next - pending_words_reg;
-            pending_words_next = 7'd0;
           end else if (occ_reg != BUF_FULL) begin
             item_take = 1'b1;
             word_write = 1'b1;
+            in_record_next = !item_last;
             cursor_next = cursor_reg + {{(A - 4) {1'b0}}, 4'd8};
             room_next = room_reg - 32'd8;
             occ_next = occ_next + 7'd1;
@@ -260,6 +267,7 @@ module nel_out_source #(
         end
         `NEL_RK_DROP: begin
           item_take = 1'b1;
+          in_record_next = 1'b0;
           if (open_reg && !overflow_reg) begin
             cursor_next = commit_reg;
             room_next = room_commit_reg;
@@ -273,6 +281,7 @@ module nel_out_source #(
             item_take = 1'b1;
           end else if (!closing_reg) begin
             closing_next = 1'b1;
+            in_record_next = 1'b0;
             cursor_next = commit_reg;
             room_next = room_commit_reg;
             occ_next = occ_next - pending_words_reg;
@@ -330,6 +339,7 @@ module nel_out_source #(
       open_reg <= 1'b0;
       closing_reg <= 1'b0;
       overflow_reg <= 1'b0;
+      in_record_reg <= 1'b0;
       pending_words_reg <= 7'd0;
       occ_reg <= 7'd0;
       inflight_reg <= 7'd0;
@@ -342,6 +352,7 @@ module nel_out_source #(
       open_reg <= open_next;
       closing_reg <= closing_next;
       overflow_reg <= overflow_next;
+      in_record_reg <= in_record_next;
       pending_words_reg <= pending_words_next;
       occ_reg <= occ_next;
       inflight_reg <= inflight_next;

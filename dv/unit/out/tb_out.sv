@@ -130,11 +130,20 @@ module tb #(
   int jobs_done[NSRC];
   int overflow_jobs;
   int axi_error_jobs;
+  bit long_case;
 
   function automatic logic [63:0] word_value(int s, int job, int rec, int w);
     logic [63:0] v;
     v = {8'(s), 12'(job), 20'(rec), 8'(w), 16'hA5C3};
     return v ^ (v << 29) ^ (v >> 17);
+  endfunction
+
+  // The first word of a record carries the number of words that follow it
+  function automatic logic [63:0] record_word(int s, int job, int rec, int w, int len);
+    logic [63:0] v;
+    v = word_value(s, job, rec, w);
+    if (w == 0) v[19:8] = 12'(len - 1);
+    return v;
   endfunction
 
   function automatic item_t make_item(logic [1:0] kind, logic [63:0] data, logic last);
@@ -175,6 +184,15 @@ module tb #(
     overflow = 0;
     axi_err = 0;
     records = $urandom_range(10, 150);
+    if (s == 0 && job == 0) begin
+      long_case = 1;
+      // A short record, then a header record longer than the packing buffer that does not fit
+      size = offset + 8 * 90;
+      stop = base + size;
+      it.size = 32'(size);
+      items[s][items[s].size()-1] = it;
+      records = 2;
+    end
     for (int r = 0; r < records; r++) begin
       int len;
       int mode;
@@ -182,24 +200,27 @@ module tb #(
       len  = $urandom_range(1, 8);
       mode = $urandom_range(0, 99);
       if (s == 0 && mode < 5) begin
-        len = $urandom_range(9, 120);
-        if (!overflow && cursor + 8 * len > stop) len = $urandom_range(1, 8);
+        len  = $urandom_range(9, 120);
+        mode = 99;
+      end
+      if (s == 0 && job == 0) begin
+        len  = (r == 0) ? 5 : 100;
         mode = 99;
       end
       if (mode < 10 || (r == records - 1 && mode < 20)) begin
         // Unfinished record, dropped or cut off by the close
         sent = $urandom_range(0, len - 1);
         for (int w = 0; w < sent; w++)
-        items[s].push_back(make_item(`NEL_RK_WORD, word_value(s, job, r, w), 1'b0));
-        if (!overflow && cursor + 8 * sent > stop) overflow = 1;
+        items[s].push_back(make_item(`NEL_RK_WORD, record_word(s, job, r, w, len), 1'b0));
+        if (!overflow && sent > 0 && cursor + 8 * len > stop) overflow = 1;
         if (r != records - 1 || mode < 10) items[s].push_back(make_item(`NEL_RK_DROP, 64'd0, 1'b0));
       end else begin
         for (int w = 0; w < len; w++)
-        items[s].push_back(make_item(`NEL_RK_WORD, word_value(s, job, r, w), w == len - 1));
+        items[s].push_back(make_item(`NEL_RK_WORD, record_word(s, job, r, w, len), w == len - 1));
         if (!overflow && cursor + 8 * len <= stop) begin
           for (int w = 0; w < len; w++) begin
             logic [63:0] v;
-            v = word_value(s, job, r, w);
+            v = record_word(s, job, r, w, len);
             for (int b = 0; b < 8; b++) begin
               expect_mem[cursor+8*w+b] = v[8*b+:8];
               if (err_block(cursor + 8 * w + b)) axi_err = 1;
@@ -261,6 +282,9 @@ module tb #(
                    ));
             end else begin
               passed++;
+              if (s == 0 && jobs_done[s] == 0 && long_case)
+                $display("tb_out: long header record past the buffer end left out, %0d bytes",
+                         done_bytes[31:0]);
             end
             if (done_error[s*8+:8] == `NEL_ERR_REC_OVERFLOW) overflow_jobs++;
             if (done_error[s*8+:8] == `NEL_ERR_AXI_WRITE) axi_error_jobs++;
@@ -402,6 +426,7 @@ module tb #(
           reports[s].delete();
           jobs_done[s] = 0;
         end
+        long_case = 0;
         expect_mem.delete();
         mem.delete();
         write_count.delete();

@@ -18,7 +18,7 @@ test_out:
 	  log=$(OUT_BUILD)/seed$$seed.log; \
 	  echo "test_out: seed $$seed $$args"; \
 	  $(call sim_run,tb,$(ROOT)/dv/unit/out/files.f,$$args,$$seed) > $$log 2>&1; \
-	  status=$$?; grep -E 'passed|overflowed|reset at' $$log; \
+	  status=$$?; grep -E 'passed|overflowed|reset at|left out' $$log; \
 	  if [ $$status -ne 0 ] || ! grep -q ' 0 failed' $$log; then \
 	    echo "test_out: seed $$seed FAILED, see $$log"; exit 1; fi; \
 	done
