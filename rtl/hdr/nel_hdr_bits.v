@@ -125,7 +125,9 @@ module nel_hdr_bits #(
   wire [6:0] consume = fire ? el_len : 7'd0;
 
   // Move the staged bytes into the buffer while it has room
-  wire       drain = stage_valid_reg && (bcnt_reg <= FILL_LIMIT);
+  reg        fill_room_reg;
+  wire       fill_room_next = (bcnt_next <= FILL_LIMIT);
+  wire       drain = stage_valid_reg && fill_room_reg;
   wire [2:0] take = drain ? stage_count_reg : 3'd0;
   assign data_addr = data_addr_reg;
 
@@ -164,16 +166,18 @@ module nel_hdr_bits #(
     end
   end
 
-  reg [31:0] data_masked;
+  // Mask and place the staged bytes from registers alone, so the drain decision only gates them
+  reg [31:0] stage_masked;
   always @(*) begin
-    case (take)
-      3'd1: data_masked = {stage_data_reg[31:24], 24'd0};
-      3'd2: data_masked = {stage_data_reg[31:16], 16'd0};
-      3'd3: data_masked = {stage_data_reg[31:8], 8'd0};
-      3'd4: data_masked = stage_data_reg;
-      default: data_masked = 32'd0;
+    case (stage_count_reg)
+      3'd1: stage_masked = {stage_data_reg[31:24], 24'd0};
+      3'd2: stage_masked = {stage_data_reg[31:16], 16'd0};
+      3'd3: stage_masked = {stage_data_reg[31:8], 8'd0};
+      3'd4: stage_masked = stage_data_reg;
+      default: stage_masked = 32'd0;
     endcase
   end
+  wire [BUF_W-1:0] stage_place = {stage_masked, 64'd0} >> bcnt_reg;
 
   // Infer emulation-prevention bytes between taken bytes
   reg [3:0] ep_new;
@@ -233,8 +237,59 @@ module nel_hdr_bits #(
     end
   end
 
+  // Shift the filled buffer by each element length ahead of the element handshake. The
+  // handshake arrives late from the parsers, so it only selects among finished heads.
+  wire [BUF_W-1:0] fill_buf = drain ? (buf_reg | stage_place) : buf_reg;
+  wire [BUF_W-1:0] u_buf = fill_buf << el_bits;
+  wire [BUF_W-1:0] eg_buf = fill_buf << ue_len;
+  wire [BUF_W-1:0] align_buf = fill_buf << align_len;
+
+  // Count leading zeros of each candidate head
+  function automatic [5:0] head_zeros;
+    input [31:0] head;
+    integer z;
+    begin
+      head_zeros = 6'd32;
+      for (z = 0; z < 32; z = z + 1) begin
+        if (head[z]) begin
+          head_zeros = 6'd31 - z[5:0];
+        end
+      end
+    end
+  endfunction
+
+  wire [5:0] fill_lz = head_zeros(fill_buf[BUF_W-1-:32]);
+  wire [5:0] u_lz = head_zeros(u_buf[BUF_W-1-:32]);
+  wire [5:0] eg_lz = head_zeros(eg_buf[BUF_W-1-:32]);
+  wire [5:0] align_lz = head_zeros(align_buf[BUF_W-1-:32]);
+
+  // Pick the head that the element handshake leaves
+  reg [BUF_W-1:0] head_buf;
+  reg [5:0] head_lz;
   always @(*) begin
-    buf_next       = (buf_reg | ({data_masked, 64'd0} >> bcnt_reg)) << consume;
+    head_buf = fill_buf;
+    head_lz  = fill_lz;
+    if (fire) begin
+      case (el_kind)
+        KIND_U: begin
+          head_buf = u_buf;
+          head_lz  = u_lz;
+        end
+        KIND_ALIGN: begin
+          head_buf = align_buf;
+          head_lz  = align_lz;
+        end
+        default: begin
+          head_buf = eg_buf;
+          head_lz  = eg_lz;
+        end
+      endcase
+    end
+  end
+
+  always @(*) begin
+    buf_next       = head_buf;
+    lz_next        = head_lz;
     bcnt_next      = bcnt_reg + {take, 3'd0} - consume;
     active_next    = active_reg;
     end_next       = end_reg;
@@ -260,6 +315,7 @@ module nel_hdr_bits #(
     end
     if (unit_start) begin
       buf_next    = {BUF_W{1'b0}};
+      lz_next     = 6'd32;
       bcnt_next   = {CNT_W{1'b0}};
       active_next = 1'b1;
       end_next    = 1'b0;
@@ -269,20 +325,10 @@ module nel_hdr_bits #(
     end
   end
 
-  // Count leading zeros of the next head
-  integer i;
-  always @(*) begin
-    lz_next = 6'd32;
-    for (i = 0; i < 32; i = i + 1) begin
-      if (buf_next[BUF_W-32+i]) begin
-        lz_next = 6'd31 - i[5:0];
-      end
-    end
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
       lz_reg          <= 6'd32;
+      fill_room_reg   <= 1'b1;
       buf_reg         <= {BUF_W{1'b0}};
       bcnt_reg        <= {CNT_W{1'b0}};
       active_reg      <= 1'b0;
@@ -298,6 +344,7 @@ module nel_hdr_bits #(
       seen_end_reg    <= 1'b0;
     end else begin
       lz_reg          <= lz_next;
+      fill_room_reg   <= fill_room_next;
       buf_reg         <= buf_next;
       bcnt_reg        <= bcnt_next;
       active_reg      <= active_next;

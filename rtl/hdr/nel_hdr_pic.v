@@ -233,11 +233,15 @@ module nel_hdr_pic #(
   wire [ROW_W-1:0] row_lo = row_pad[ROW_W*tile_y_reg+:ROW_W];
   wire [ROW_W-1:0] row_hi = row_pad[ROW_W*tile_y_hi+:ROW_W];
 
-  // POC of ITU-T H.265 8.3.1
+  // POC of ITU-T H.265 8.3.1. The LSB field is narrower than MaxPicOrderCntLsb, so the
+  // MSB and LSB parts are joined by OR, and the wrap sums run beside the compares.
   wire [4:0] log2_poc = sps_reg[`SPSF_LOG2_POC];
   wire [31:0] max_lsb = 32'd1 << log2_poc;
-  wire [31:0] prev_lsb = prev_poc_reg & (max_lsb - 32'd1);
-  wire [31:0] prev_msb = prev_poc_reg - prev_lsb;
+  wire [31:0] lsb_mask = ~(32'hFFFF_FFFF << log2_poc);
+  wire [31:0] prev_lsb = prev_poc_reg & lsb_mask;
+  wire [31:0] prev_msb = prev_poc_reg & ~lsb_mask;
+  wire [31:0] msb_up = prev_msb + max_lsb;
+  wire [31:0] msb_down = prev_msb - max_lsb;
   wire [31:0] lsb = {16'd0, poc_lsb};
   wire irap = (poc_nal_type >= 6'd16) && (poc_nal_type <= 6'd23);
   wire idr_bla = (poc_nal_type >= 6'd16) && (poc_nal_type <= 6'd20);
@@ -247,9 +251,9 @@ module nel_hdr_pic #(
     if (irap && new_no_rasl) begin
       msb = 32'd0;
     end else if (lsb < prev_lsb && (prev_lsb - lsb) >= (max_lsb >> 1)) begin
-      msb = prev_msb + max_lsb;
+      msb = msb_up;
     end else if (lsb > prev_lsb && (lsb - prev_lsb) > (max_lsb >> 1)) begin
-      msb = prev_msb - max_lsb;
+      msb = msb_down;
     end else begin
       msb = prev_msb;
     end
@@ -504,7 +508,7 @@ module nel_hdr_pic #(
       no_rasl_next = 1'b0;
     end
     if (poc_start) begin
-      poc_next     = msb + lsb;
+      poc_next     = msb | lsb;
       no_rasl_next = irap && new_no_rasl;
       tid0_next    = (poc_tid == 3'd0) && !radl_rasl && !sub_layer_nonref;
     end

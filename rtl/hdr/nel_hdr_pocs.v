@@ -54,8 +54,10 @@ module nel_hdr_pocs #(
   wire st_take = (idx_reg < st_total) && ((pass_reg == 2'd0) ? (idx_reg < rps_num_neg && st_used) :
                  (pass_reg == 2'd1) ? (idx_reg >= rps_num_neg && st_used) : !st_used);
 
-  // Add the delta of the next entry a cycle ahead of its emission
-  wire [15:0] st_delta = rps_delta[16*idx_next[3:0]+:16];
+  // Add the delta of the next entry a cycle ahead of its emission. The next index is the
+  // successor in a short-term pass and 0 everywhere else, which the registers alone decide.
+  wire [3:0] st_idx_next = (state_reg == P_ST) ? idx_reg[3:0] + 4'd1 : 4'd0;
+  wire [15:0] st_delta = rps_delta[16*st_idx_next+:16];
   wire [31:0] st_poc_next = poc + {{16{st_delta[15]}}, st_delta};
 
   // Long-term entry in the current pass
