@@ -46,6 +46,11 @@ module nel_fetch #(
   localparam [1:0] AXI_RESP_OKAY = 2'b00;
   localparam [SEL_WIDTH:0] STREAM_COUNT = NUM_STREAMS;
 
+  // Landing buffer geometry: four slots per stream, 256-byte blocks, 128-byte for descriptors
+  localparam SLOT_LOG2 = 2;
+  localparam DATA_BLOCK_LOG2 = 8;
+  localparam DESC_BLOCK_LOG2 = 7;
+
   wire [  NUM_STREAMS-1:0] cand_valid;
   wire [NUM_STREAMS*A-1:0] cand_addr;
   wire [NUM_STREAMS*8-1:0] cand_len;
@@ -83,8 +88,8 @@ module nel_fetch #(
       localparam IS_DESC = (s >= FIRST_DESC);
       nel_fetch_stream #(
           .AXI_ADDR_WIDTH(A),
-          .SLOT_LOG2     (IS_DESC ? 1 : 2),
-          .BLOCK_LOG2    (IS_DESC ? 6 : 8)
+          .SLOT_LOG2     (SLOT_LOG2),
+          .BLOCK_LOG2    (IS_DESC ? DESC_BLOCK_LOG2 : DATA_BLOCK_LOG2)
       ) u_stream (
           .clk     (clk),
           .rst_n   (rst_n),
