@@ -86,10 +86,11 @@ empty. Each run takes under three minutes on one idle core, and
      - bounded, depth 14
      - pass
    * - ``nel_out`` ``both``
-     - one engine, both sources active, records up to 8 words, buffers
-       below 4 KB
+     - one engine, both sources active, records up to 8 words whose first
+       word gives their length, buffers below 4 KB
      - every written byte lies in ``[base, base + size)`` of its source's
-       open job; a committed tracked word is written once at its offset,
+       open job; a record that does not fit at its first word is never
+       written; a committed tracked word is written once at its offset,
        and by the job's ``done``; a dropped tracked word is never written;
        ``WLAST`` on the last beat of its burst; no W beat before its AW;
        whole-word strobes; burst shape
