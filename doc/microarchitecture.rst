@@ -104,14 +104,15 @@ stream number. Per stream:
      - out, in
      - ``fl_req`` (one cycle) drops the queued range and the rest of the current one; ``fl_busy`` stays high until every burst already issued on the stream has returned; ``rq_ready`` is low while ``fl_busy`` is high
 
-Bursts are 256-byte aligned pieces of a range (128-byte for descriptor
+Bursts are 256-byte aligned pieces of a range (64-byte for descriptor
 streams), at most 16 beats, issued only when the stream's landing buffer has
 room for the whole burst, so ``m_axi_rready`` is always high outside reset.
 Every stream may have four bursts outstanding. A descriptor stream thus
-receives up to 512 bytes per read round trip, which holds the header section
-up to the end of the first slice segment record of most pictures, so an idle
-engine starts its first segment after one round trip. Arbitration between
-streams is round robin.
+receives up to 256 bytes per read round trip. A segment starts once the
+record after it is read, and for pictures without a scaling-list record or
+long entry-point lists the header section up to the second slice segment
+record fits in those 256 bytes, so an idle engine starts its first segment
+after one round trip. Arbitration between streams is round robin.
 
 After an error response ``fl_busy`` rises in the cycle after the failing
 beat arrives and stays high until the error beat has been taken and every
@@ -1376,13 +1377,13 @@ the R channel writes at most one stream per cycle, so no banking is needed.
      - 1 KB, two ``fakeregfile_64x64``
    * - descriptor
      - 4
-     - 8
-     - 512 B, flip-flops
+     - 4
+     - 256 B, flip-flops
 
 A stream keeps the range being split (the head) and one queued range. When
 the burst candidate register is empty and a slot is free, the head yields
 its next burst: from the head address to the end of its 256-byte block
-(128-byte for descriptor streams) or to the range end. The slot is reserved
+(64-byte for descriptor streams) or to the range end. The slot is reserved
 at that moment, together with the burst's beat count, the byte offset of
 its first byte, the offset of its end and whether it ends the range. The
 round-robin arbiter loads one candidate per cycle into the AR register

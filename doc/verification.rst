@@ -70,7 +70,7 @@ empty. Each run takes under three minutes on one idle core, and
        at the tracked address carries memory's value; the error beat; beats
        hold until taken; a flush ends only with no burst in flight and
        refuses ranges; ``m_axi_rready`` high outside reset; bursts INCR, in
-       their 256-byte (128-byte) block, never across 4 KB; at most four
+       their 256-byte (64-byte) block, never across 4 KB; at most four
        bursts outstanding
      - bounded, depth 14
      - pass

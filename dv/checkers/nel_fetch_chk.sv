@@ -64,7 +64,7 @@ module nel_fetch_chk #(
   a_ar_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid |-> ((int'(m_axi_arid) >= FIRST_DESC) ?
-      (int'(m_axi_araddr[6:4]) + int'(m_axi_arlen) <= 7) :
+      (int'(m_axi_araddr[5:4]) + int'(m_axi_arlen) <= 3) :
       (int'(m_axi_araddr[7:4]) + int'(m_axi_arlen) <= 15)));
 
   a_ar_id :

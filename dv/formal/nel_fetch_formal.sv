@@ -348,7 +348,7 @@ module nel_fetch_formal (
       && m_axi_araddr[3:0] == 4'd0 && m_axi_arlen <= 8'd15 && m_axi_arid < NUM_STREAMS));
   ap_ar_block :
   assert property (@(posedge clk)
-      !rst_n || !m_axi_arvalid || (m_axi_arid == 2 ? {1'b0, m_axi_araddr[6:4]} + m_axi_arlen[3:0] <= 4'd7
+      !rst_n || !m_axi_arvalid || (m_axi_arid == 2 ? {2'b00, m_axi_araddr[5:4]} + m_axi_arlen[3:0] <= 4'd3
       : {1'b0, m_axi_araddr[7:4]} + {1'b0, m_axi_arlen[3:0]} <= 5'd15));
   ap_ar_4k :
   assert property (@(posedge clk)

@@ -46,10 +46,10 @@ module nel_fetch #(
   localparam [1:0] AXI_RESP_OKAY = 2'b00;
   localparam [SEL_WIDTH:0] STREAM_COUNT = NUM_STREAMS;
 
-  // Landing buffer geometry: four slots per stream, 256-byte blocks, 128-byte for descriptors
+  // Landing buffer geometry: four slots per stream, 256-byte blocks, 64-byte for descriptors
   localparam SLOT_LOG2 = 2;
   localparam DATA_BLOCK_LOG2 = 8;
-  localparam DESC_BLOCK_LOG2 = 7;
+  localparam DESC_BLOCK_LOG2 = 6;
 
   wire [  NUM_STREAMS-1:0] cand_valid;
   wire [NUM_STREAMS*A-1:0] cand_addr;
