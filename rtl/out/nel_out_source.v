@@ -154,18 +154,18 @@ module nel_out_source #(
   );
 
   // Next burst from the committed words
-  wire       full_block = (commit_reg[A-1:8] != drain_reg[A-1:8]);
-  wire       tail_block = closing_reg && (commit_reg[7:0] != drain_reg[7:0]);
-  wire [5:0] burst_end_word = full_block ? 6'd32 : {1'b0, commit_reg[7:3]};
-  wire [5:0] burst_words = burst_end_word - {1'b0, drain_reg[7:3]};
-  wire [3:0] burst_last_beat = full_block ? 4'hF : commit_reg[7:4] - {3'd0, !commit_reg[3]};
-  wire [3:0] burst_beats_m1 = burst_last_beat - drain_reg[7:4];
-  wire       burst_ready = open_reg && (full_block || tail_block);
+  wire        full_block = (commit_reg[A-1:8] != drain_reg[A-1:8]);
+  wire        tail_block = closing_reg && (commit_reg[7:0] != drain_reg[7:0]);
+  wire [ 5:0] burst_end_word = full_block ? 6'd32 : {1'b0, commit_reg[7:3]};
+  wire [ 5:0] burst_words = burst_end_word - {1'b0, drain_reg[7:3]};
+  wire [ 3:0] burst_last_beat = full_block ? 4'hF : commit_reg[7:4] - {3'd0, !commit_reg[3]};
+  wire [ 3:0] burst_beats_m1 = burst_last_beat - drain_reg[7:4];
+  wire        burst_ready = open_reg && (full_block || tail_block);
 
   // Write responses belong to the oldest job still owed one
-  wire       b_to_wait0 = wait_valid_reg[0] && (received_reg != wait_end_reg[0]);
-  wire       b_to_wait1 = !b_to_wait0 && wait_valid_reg[1] && (received_reg != wait_end_reg[1]);
-  wire       wait0_done = wait_valid_reg[0] && (received_reg == wait_end_reg[0]);
+  wire        b_to_wait0 = wait_valid_reg[0] && (received_reg != wait_end_reg[0]);
+  wire        b_to_wait1 = !b_to_wait0 && wait_valid_reg[1] && (received_reg != wait_end_reg[1]);
+  wire        wait0_done = wait_valid_reg[0] && (received_reg == wait_end_reg[0]);
 
   // Bytes of the record that starts with the head word
   wire [11:0] item_length = item_data[`NEL_REC_LEN_LSB+:12];
@@ -174,7 +174,7 @@ module nel_out_source #(
   wire        record_fits = (record_bytes <= room_reg);
 
   // A buffer full of one unfinished record, with nothing to drain
-  wire       spill = (occ_reg == BUF_FULL) && (inflight_reg == 7'd0) && !burst_ready;
+  wire        spill = (occ_reg == BUF_FULL) && (inflight_reg == 7'd0) && !burst_ready;
 
   always @* begin
     open_next = open_reg;
