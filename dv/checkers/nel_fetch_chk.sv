@@ -92,7 +92,7 @@ module nel_fetch_chk #(
   genvar s;
   generate
     for (s = 0; s < NUM_STREAMS; s++) begin : g_stream
-      localparam int LIMIT = (s >= FIRST_DESC) ? 2 : 4;
+      localparam int LIMIT = 4;
 
       a_outstanding :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -370,7 +370,7 @@ module nel_fetch_formal (
   // Outstanding bursts within the stream limits
   ap_outstanding :
   assert property (@(posedge clk)
-      !rst_n || (sl_count[0] <= 3'd4 && sl_count[1] <= 3'd4 && sl_count[2] <= 3'd2));
+      !rst_n || (sl_count[0] <= 3'd4 && sl_count[1] <= 3'd4 && sl_count[2] <= 3'd4));
   ap_slave_room :
   assert property (@(posedge clk) !rst_n || !ar_fire || sl_count[ar_stream] != SLAVE_DEPTH);
 

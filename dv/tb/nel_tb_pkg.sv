@@ -1171,7 +1171,7 @@ package nel_tb_pkg;
             "%s: %0d of the %0d record words written before the overflow differ", job.name,
             mismatches, valid / 8));
 
-      // Walk the CTU section only, since a cut header section may end inside a long record
+      // Walk the CTU section when the header section is whole
       if (8 * job.exp_hdr_words <= job.rec_size) check_ctu_section(job, done, 0);
       compared_jobs++;
     endfunction

@@ -158,7 +158,7 @@ TOP_TESTS += header_errors
 
 # Record buffers cut inside the header section and the CTU section, then each job with a whole buffer
 TOP_TABLE += rec_overflow:small:overflow:overflow:
-TOP_KNOWN += rec_overflow
+TOP_TESTS += rec_overflow
 
 # Run one test in the simulator: name
 top_run = mkdir -p $(TB_LOGS) && \
