@@ -895,6 +895,23 @@ random-syntax encoder through the same harness, with dense coefficients
 and off, escape codes, QP from 0 to 51 and bit depths of 8 and 10, with
 random ``s2_fire``, ``s2_byp_n`` and ``rec_afull``.
 
+``make test_res_abort`` decodes dense blocks of long escape codes from the
+generator, each once without an abort and then again with ``abort`` at
+every cycle from three cycles before to four after the last bin of each
+sub-block with an escape code, with ``TAIL_OVERLAP`` at 0 and 1. The
+replays draw the same stimulus up to the abort. Nothing fires in the abort
+cycle, and in some runs nothing fires in the cycle before it either, as
+after an ``OVERRUN``. The words written after the abort must be exactly the
+records of the sub-blocks whose last bin fired before the abort cycle, and
+``res_rec_busy`` must stay high until their last word. ``make
+test_res_wrap`` decodes 4x4 blocks with a ``coeff_abs_level_remaining``
+prefix of every length from 31 ones down to the shortest whose level
+exceeds 32768 whatever its suffix, at each Rice parameter from 0 to 4 and
+at each start offset within a group of four bypass bins from the first sign
+bin. Its suffix makes the low bits of the level a value from 1 to 8, over
+32 bits where the code is long enough. The unit must raise ``LEVEL_RANGE``
+after the block's last traced bin, with no bin decoded past it.
+
 Sequencer to ``nel_ctu``
 ------------------------
 

@@ -16,7 +16,7 @@ COV_GROUPS ?= \
   ctu:test_ctu,test_ctu_errors,test_ctu_random,test_ctu_x265 \
   top:test_top \
   eng_model:test_eng_model \
-  res:test_res,test_res_random \
+  res:test_res,test_res_random,test_res_abort,test_res_wrap \
   hdr:test_hdr \
   bin:test_bin \
   nal:test_nal \

@@ -75,6 +75,9 @@ typedef struct {
     int log2, cidx, scan, ts_allowed, bypass, sdh, ts_flag;
     int err; /* 0, ERR_LEVEL_RANGE or ERR_PREFIX_LIMIT */
     int c[32][32]; /* c[y][x] */
+    int forced;    /* the code at scan position forced_pos is forced_rem */
+    int forced_pos;
+    uint64_t forced_rem;
 } block_t;
 
 static int last_ctx_inc(int log2, int cidx, int bin)
@@ -152,9 +155,12 @@ static int sig_ctx(const block_t *b, int xs, int ys, int xc, int yc, int prev_cs
 }
 
 /* coeff_abs_level_remaining, 9.3.3.11; returns 1 when the code was cut at the prefix limit */
+static int code_escaped;
+
 static int put_remaining(int value, int rice, int cut)
 {
     int cmax = 4 << rice;
+    code_escaped |= value >= cmax;
     if (cut) {
         for (int i = 0; i < 32; i++)
             put_byp(1);
@@ -183,6 +189,41 @@ static int put_remaining(int value, int rice, int cut)
             put_byp((v >> k) & 1);
     }
     return 0;
+}
+
+/* An escape code of any width, for remaining values past 32 bits */
+static void put_remaining_wide(uint64_t value, int rice)
+{
+    uint64_t v = value - (4u << rice);
+    int k = rice + 1;
+    code_escaped = 1;
+    for (int i = 0; i < 4; i++)
+        put_byp(1);
+    while (v >= (1ull << k)) {
+        put_byp(1);
+        v -= 1ull << k;
+        k++;
+    }
+    put_byp(0);
+    while (k--)
+        put_byp((int)((v >> k) & 1));
+}
+
+/* Bins of a legal code */
+static int remaining_bins(int value, int rice)
+{
+    int cmax = 4 << rice, v, k, n;
+    if (value < cmax)
+        return (value >> rice) + 1 + rice;
+    v = value - cmax;
+    k = rice + 1;
+    n = 5;
+    while (v >= (1 << k)) {
+        v -= 1 << k;
+        k++;
+        n++;
+    }
+    return n + k;
 }
 
 static uint64_t rec_words[8];
@@ -322,6 +363,7 @@ static void encode(block_t *b)
 
         /* coeff_abs_level_remaining with the version 1 Rice update */
         int num_sig = 0, last_abs = 0, last_rice = 0, invoked = 0;
+        code_escaped = 0;
         for (int n = 15; n >= 0; n--) {
             if (!sig[n])
                 continue;
@@ -331,7 +373,9 @@ static void encode(block_t *b)
                 if (rice > 4)
                     rice = 4;
                 int cut = (err_left == ERR_PREFIX_LIMIT) && !cut_done;
-                if (put_remaining(absl[n] - base, rice, cut)) {
+                if (b->forced && n == b->forced_pos) {
+                    put_remaining_wide(b->forced_rem, rice);
+                } else if (put_remaining(absl[n] - base, rice, cut)) {
                     cut_done = 1;
                     fprintf(trace_file, "E\n");
                     return;
@@ -366,6 +410,8 @@ static void encode(block_t *b)
                 rec_words[1 + k / 4] |= (uint64_t)(uint16_t)vals[k] << (16 * (k % 4));
             for (int w = 0; w <= words; w++)
                 fprintf(rec_file, "%016llx\n", (unsigned long long)rec_words[w]);
+            /* Mark the sub-block's last bin with its record length and escape flag */
+            fprintf(trace_file, "# sb %d %d\n", words + 1, code_escaped);
         }
     }
     fprintf(trace_file, "E\n");
@@ -464,10 +510,79 @@ static void random_block(block_t *b, int log2, int cidx, int scan, int err)
     fix_hidden_signs(b);
 }
 
+/* Dense blocks of long escape codes, without errors */
+static void escape_block(block_t *b)
+{
+    int log2 = rnd_range(0, 5) == 0 ? 4 : rnd_range(2, 3), n = 1 << log2;
+    int cidx = log2 == 4 ? 0 : rnd_range(0, 2), density = rnd_range(300, 900);
+    memset(b, 0, sizeof *b);
+    b->log2 = log2;
+    b->cidx = cidx;
+    b->scan = log2 > 3 ? 0 : rnd_range(0, 2);
+    b->bypass = rnd_range(0, 4) == 0;
+    b->sdh = rnd_range(0, 1);
+    b->ts_allowed = (log2 == 2) && !b->bypass && rnd_range(0, 1);
+    b->ts_flag = b->ts_allowed ? rnd_range(0, 1) : 0;
+    for (int y = 0; y < n; y++) {
+        for (int x = 0; x < n; x++) {
+            if (rnd_range(0, 999) < density) {
+                int a = pick_level(rnd_range(1, 2));
+                b->c[y][x] = rnd_range(0, 1) ? -a : a;
+            }
+        }
+    }
+    b->c[rnd_range(0, n - 1)][rnd_range(0, n - 1)] = 32767;
+    fix_hidden_signs(b);
+}
+
+/* A 4x4 block whose code at one scan position has prefix length prefix at Rice parameter rice,
+ * starting at bin offset (mod 4) from the first sign bin, with a level whose low bits wrap to a
+ * small value; the Rice parameter is raised to rice by the codes before it */
+static void wrap_block(block_t *b, int rice, int prefix, int offset)
+{
+    int q = prefix - 4, kk = rice + 1, nb = q + kk, pos = 15, bins = 0, extra;
+    int base = rice == 0 ? 3 : 2;
+    uint64_t basev = (4ull << rice) + (((1ull << q) - 1) << kk), s = 0, target;
+    memset(b, 0, sizeof *b);
+    b->log2 = 2;
+    b->err = ERR_LEVEL_RANGE;
+    b->forced = 1;
+
+    /* Raise the Rice parameter once per earlier code */
+    for (int j = 0; j < rice; j++) {
+        int level = 3 * (1 << j) + 1 + rnd_range(0, 3);
+        int x = scan_xy[2][0][pos][0], y = scan_xy[2][0][pos][1];
+        b->c[y][x] = rnd_range(0, 1) ? -level : level;
+        bins += remaining_bins(level - (j == 0 ? 3 : 2), j);
+        pos--;
+    }
+
+    /* The forced code, with the widest wrap its suffix can reach */
+    b->forced_pos = pos;
+    b->c[scan_xy[2][0][pos][1]][scan_xy[2][0][pos][0]] = 3;
+    pos--;
+    target = (uint64_t)rnd_range(1, 8);
+    for (int w = 32; w > 0; w--) {
+        uint64_t mask = (w == 64) ? ~0ull : ((1ull << w) - 1);
+        s = (target - base - basev) & mask;
+        if (nb >= 64 || s < (1ull << nb))
+            break;
+    }
+    b->forced_rem = basev + s;
+
+    /* Level-1 coefficients add sign bins ahead of the codes to set the start offset */
+    extra = ((offset - (rice + 1) - bins) % 4 + 4) % 4;
+    for (int j = 0; j < extra; j++) {
+        b->c[scan_xy[2][0][pos][1]][scan_xy[2][0][pos][0]] = rnd_range(0, 1) ? -1 : 1;
+        pos--;
+    }
+}
+
 int main(int argc, char **argv)
 {
+    const char *mode = argc > 5 ? argv[5] : "random";
     if (argc < 5) {
-        fprintf(stderr, "usage: res_gen SEED COUNT TRACE RECORDS\n");
+        fprintf(stderr, "usage: res_gen SEED COUNT TRACE RECORDS [random|escapes|wrap]\n");
         return 2;
     }
     rng_state = 0x9E3779B97F4A7C15ull ^ (uint64_t)strtoull(argv[1], 0, 0);
@@ -485,8 +600,34 @@ int main(int argc, char **argv)
     static block_t blk;
     int blocks = 0, errs = 0;
 
+    if (!strcmp(mode, "escapes")) {
+        while (blocks < count) {
+            escape_block(&blk);
+            encode(&blk);
+            blocks++;
+        }
+    } else if (!strcmp(mode, "wrap")) {
+        /* Every Rice parameter, prefix lengths from the limit down to the shortest that can't fit
+         * 16 bits whatever the suffix, and every start offset */
+        for (int rice = 0; rice <= 4; rice++) {
+            for (int prefix = 31; prefix >= 5; prefix--) {
+                int q = prefix - 4;
+                long long lowest = (4ll << rice) + (((1ll << q) - 1) << (rice + 1)) + 2;
+                if (lowest <= 32768)
+                    break;
+                for (int offset = 0; offset < 4; offset++) {
+                    wrap_block(&blk, rice, prefix, offset);
+                    fprintf(trace_file, "# err %d\n", blk.err);
+                    encode(&blk);
+                    blocks++;
+                    errs++;
+                }
+            }
+        }
+    }
+
     /* Cover every size, component and scan order first */
-    for (int log2 = 2; log2 <= 5; log2++) {
+    for (int log2 = 2; strcmp(mode, "random") == 0 && log2 <= 5; log2++) {
         for (int cidx = 0; cidx < 3; cidx++) {
             if (cidx && log2 == 5)
                 continue;
@@ -497,7 +638,7 @@ int main(int argc, char **argv)
             }
         }
     }
-    while (blocks < count) {
+    while (strcmp(mode, "random") == 0 && blocks < count) {
         int log2 = rnd_range(2, 5), cidx = rnd_range(0, 2), err = 0;
         if (cidx && log2 == 5)
             log2 = rnd_range(2, 4);

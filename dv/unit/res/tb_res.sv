@@ -207,6 +207,8 @@ module tb_res;
   int idle_cycles;
   int fire_pct;
   int afull_pct;
+  bit exact_error_bin;
+  int past_trace;
   longint unsigned got_words[$];
   logic [29:0] cand_early;
   int byp_avail;
@@ -267,6 +269,7 @@ module tb_res;
     if (!$value$plusargs("afull_pct=%d", afull_pct)) afull_pct = 10;
     debug = $test$plusargs("debug");
     perf  = $test$plusargs("perf");
+    exact_error_bin = $test$plusargs("exact_error_bin");
     if (!$value$plusargs("name=%s", perf_name)) perf_name = trace_path;
     if (perf) begin
       fire_pct  = 100;
@@ -351,6 +354,7 @@ module tb_res;
           tb_sdh = t_f[tpos][4];
           tpos++;
           starting = 1;
+          past_trace = 0;
           got_words.delete();
         end
       end
@@ -455,6 +459,16 @@ module tb_res;
         end else begin
           passed++;
         end
+        // The error follows the last traced bin of its block, with no bin past it
+        if (exact_error_bin && expect_err != 0) begin
+          if (tpos < t_kind.size() && t_kind[tpos] != K_E)
+            fail($sformatf("error %0d raised before trace entry %0d was decoded", res_err_code,
+                           tpos));
+          else if (past_trace != 0)
+            fail($sformatf("error %0d raised after %0d operations past the trace", res_err_code,
+                           past_trace));
+          else passed++;
+        end
         abort  = 1'b1;
         active = 0;
         err_blocks++;
@@ -495,6 +509,7 @@ module tb_res;
         sel = 0;
         if (expect_err != 0 && (tpos >= t_kind.size() || t_kind[tpos] == K_E)) begin
           sel = (hold_op == `NEL_OP_BYP) ? byp_done : s2_bin;
+          if (hold_op == `NEL_OP_REG || hold_op == `NEL_OP_BYP) past_trace++;
         end else if (hold_op == `NEL_OP_REG) begin
           sel = s2_bin;
           tpos++;

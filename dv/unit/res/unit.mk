@@ -110,3 +110,57 @@ test_res_random: $(RES_BUILD)/files.f $(NELMODEL)
 
 UNIT_TESTS += test_res_random
 TEST_PREREQS += $(RES_BUILD)/files.f
+
+# Abort sweep: blocks of long escape codes, each replayed with an abort at every cycle of a window
+# around the close of every sub-block with an escape code: seed, blocks, fire and almost-full
+# percent, TAIL_OVERLAP, and the cycles before the abort in which nothing fires (1 as after an
+# OVERRUN, 0 as after an error of another unit)
+RES_ABORT_SOURCES := $(RES_RTL) dv/checkers/nel_res_chk.sv dv/checkers/nel_res_byp_chk.sv \
+  $(RES_UNIT_DIR)/tb_res_abort.sv
+RES_ABORT_RUNS := 11:40:85:10:1:0 12:40:100:0:1:1 13:40:60:30:1:0 14:40:85:10:0:0 15:40:100:0:0:1
+
+$(RES_BUILD)/abort.f: $(RES_ABORT_SOURCES) $(RES_UNIT_DIR)/unit.mk
+	@mkdir -p $(dir $@)
+	@{ echo +incdir+$(ROOT)/rtl/include; for f in $(RES_ABORT_SOURCES); do echo $(ROOT)/$$f; done; } >$@
+
+.PHONY: test_res_abort
+test_res_abort: $(RES_BUILD)/abort.f $(RES_BUILD)/res_gen
+	@echo "test_res_abort: residual coding, aborts around the close of sub-blocks with escape codes"
+	@mkdir -p $(RES_BUILD)/abort
+	@cd $(RES_BUILD) && pass=0; fail=0; \
+	for run in $(RES_ABORT_RUNS); do \
+	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; \
+	  overlap=$$5; halt=$$6; name=abort/s$$seed; \
+	  echo "test_res_abort: seed $$seed, $$count blocks, fire $$fire%, almost full $$afull%, TAIL_OVERLAP $$overlap, halt $$halt"; \
+	  if ./res_gen $$seed $$count $$name.trace $$name.hex escapes && \
+	     $(call sim_run,tb_res_abort,abort.f,-GTAIL_OVERLAP=$$overlap +trace=$$name.trace +records=$$name.hex +seed=$$seed +fire_pct=$$fire +afull_pct=$$afull +halt=$$halt,$$seed) \
+	       >$$name.log 2>&1 && grep -q "^[1-9][0-9]* passed, 0 failed" $$name.log; then \
+	    pass=$$((pass + 1)); grep '^res_abort:' $$name.log | tail -1; tail -1 $$name.log; \
+	  else fail=$$((fail + 1)); echo "test_res_abort: seed $$seed failed"; grep -m 10 FAIL $$name.log; tail -2 $$name.log; fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+UNIT_TESTS += test_res_abort
+
+# Damaged remaining-level codes whose level wraps past 32 bits or 16 bits: every Rice parameter,
+# prefix lengths from the limit down and every start offset within a group of four bypass bins
+RES_WRAP_RUNS := 1:85:10 2:100:0
+
+.PHONY: test_res_wrap
+test_res_wrap: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
+	@echo "test_res_wrap: residual coding, remaining-level codes that wrap the level"
+	@mkdir -p $(RES_BUILD)/wrap
+	@cd $(RES_BUILD) && pass=0; fail=0; \
+	for run in $(RES_WRAP_RUNS); do \
+	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; fire=$$2; afull=$$3; name=wrap/s$$seed; \
+	  echo "test_res_wrap: seed $$seed, fire $$fire%, almost full $$afull%"; \
+	  if ./res_gen $$seed 0 $$name.trace $$name.hex wrap && \
+	     $(call sim_run,tb_res,files.f,+trace=$$name.trace +records=$$name.hex +fire_pct=$$fire +afull_pct=$$afull +exact_error_bin,$$seed) \
+	       >$$name.log 2>&1 && grep -q "^[1-9][0-9]* passed, 0 failed" $$name.log; then \
+	    pass=$$((pass + 1)); grep '^res:' $$name.log | tail -1; tail -1 $$name.log; \
+	  else fail=$$((fail + 1)); echo "test_res_wrap: seed $$seed failed"; grep -m 10 FAIL $$name.log; tail -2 $$name.log; fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+UNIT_TESTS += test_res_wrap
+TEST_PREREQS += $(RES_BUILD)/abort.f $(RES_BUILD)/res_gen
