@@ -29,6 +29,14 @@ GOP = (
 )
 GOP_MAIN10 = (("208x120_wpp_s2", "208x120", "ctu=32:wpp=1:slices=2"),)
 
+# Small multi-slice intra pictures for the start-up figures: source, configuration, QP
+STARTUP = (
+    ("testsrc2", ("208x120_s3", "208x120", "ctu=16:slices=3"), 22),
+    ("mandelbrot", ("208x120_s3", "208x120", "ctu=16:slices=3"), 37),
+    ("testsrc2", ("208x120_wpp_s2", "208x120", "ctu=16:wpp=1:slices=2"), 37),
+    ("mandelbrot", ("416x240_s4", "416x240", "ctu=32:slices=4"), 37),
+)
+
 VCL_TYPES = set(range(0, 10)) | set(range(16, 22))
 AU_START_TYPES = set(range(32, 36)) | {39} | set(range(41, 45)) | set(range(48, 56))
 ERRORS_OK = {0}
@@ -517,6 +525,15 @@ def make_entry(args):
     manifest.write(args.manifest)
 
 
+def make_startup(args):
+    manifest = Manifest(args.model)
+    for source, config, qp in STARTUP:
+        name, units = natural_units(args.out, source, config, config[2], qp, args.frames)
+        manifest.add(os.path.join(args.out, name + ".bin"), units,
+                     ["%s_au%d" % (name, k) for k in range(len(units))])
+    manifest.write(args.manifest)
+
+
 def make_aggregate(args, gop=False):
     manifest = Manifest(args.model)
     config = NATURAL[1]
@@ -535,7 +552,7 @@ def main():
                                         "encoder", "limits_large", "limits_small", "gate",
                                         "entry_small", "entry_large", "entry_damaged_small",
                                         "entry_damaged_large", "entry_early_small",
-                                        "entry_early_large", "entry_full_large"))
+                                        "entry_early_large", "entry_full_large", "startup"))
     parser.add_argument("--out", required=True)
     parser.add_argument("--model", required=True)
     parser.add_argument("--manifest", required=True)
@@ -575,6 +592,8 @@ def main():
         make_limits(args)
     elif args.set in ENTRY:
         make_entry(args)
+    elif args.set == "startup":
+        make_startup(args)
     elif args.set == "gate":
         make_single(args, "testsrc2", NATURAL[0], 37, 1)
     else:

@@ -502,6 +502,28 @@ module nel_tb;
     end
   endtask
 
+  // Start-up cycles: every picture alone on an idle engine, then all pictures queued together
+  task automatic test_startup();
+    nel_job alone[$];
+    nel_job queued[$];
+    int faults;
+    load_jobs(alone);
+    if (alone.size() == 0) return;
+    load_jobs(queued);
+    $display("test startup: %0d pictures one at a time", alone.size());
+    foreach (alone[i]) begin
+      nel_job one[$] = '{alone[i]};
+      driver.run(one);
+    end
+    $display("test startup: %0d pictures queued together", queued.size());
+    driver.run(queued);
+    $display("test startup: %0d jobs and %0d record words compared", board.compared_jobs,
+             board.compared_words);
+    faults = nel_startup_pkg::report();
+    check(faults == 0, $sformatf(
+          "every picture and segment start has its first bin, %0d faults", faults));
+  endtask
+
   // A later access unit's header section is written while an earlier picture is still being written
   task automatic check_rewrite_overlap(nel_job jobs[$]);
     int unsigned overlaps = 0;
@@ -968,6 +990,7 @@ module nel_tb;
       "reset_traffic": test_reset_traffic();
       "aggregate": test_aggregate();
       "selfcheck": test_selfcheck();
+      "startup": test_startup();
       "all": begin
         test_registers();
         test_queues();

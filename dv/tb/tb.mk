@@ -1,7 +1,8 @@
 # Top-level testbench targets
 
 TB_DIR      := dv/tb
-TB_SOURCES  := $(TB_DIR)/nel_axi_if.sv $(TB_DIR)/nel_tb_pkg.sv $(TB_DIR)/nel_stream_cov.sv $(TB_DIR)/nel_tb.sv
+TB_SOURCES  := $(TB_DIR)/nel_axi_if.sv $(TB_DIR)/nel_tb_pkg.sv $(TB_DIR)/nel_stream_cov.sv \
+               $(TB_DIR)/nel_startup_mon.sv $(TB_DIR)/nel_tb.sv
 TB_CHECKERS  = $(sort $(wildcard dv/checkers/*.sv))
 TB_BUILD    := $(BUILD)/tb
 TB_STREAMS  := $(TB_BUILD)/streams
@@ -33,6 +34,9 @@ $(TB_STREAMS)/gop_q%.txt: $(TB_SCRIPT) $(NELMODEL)
 
 $(TB_STREAMS)/gop_main10.txt: $(TB_SCRIPT) $(NELMODEL)
 	$(PYTHON) $(TB_SCRIPT) natural_gop_main10 --frames 8 --out $(TB_STREAMS)/gop --model $(NELMODEL) --manifest $@
+
+$(TB_STREAMS)/startup.txt: $(TB_SCRIPT) $(NELMODEL)
+	$(PYTHON) $(TB_SCRIPT) startup --frames 3 --out $(TB_STREAMS)/startup --model $(NELMODEL) --manifest $@
 
 $(TB_STREAMS)/%.txt: $(TB_SCRIPT) $(NELMODEL)
 	$(PYTHON) $(TB_SCRIPT) $* --out $(TB_STREAMS)/$* --model $(NELMODEL) --manifest $@
@@ -73,13 +77,14 @@ TOP_TABLE := \
   entry_damaged_large:large:damaged:entry_damaged_large: \
   entry_early_small:small:damaged:entry_early_small: \
   entry_early_large:large:damaged:entry_early_large: \
-  entry_full_large:large:natural:entry_full_large:
+  entry_full_large:large:natural:entry_full_large: \
+  startup:small:startup:startup:+READ_LATENCY=200;+READ_JITTER=0;+NO_BACKPRESSURE
 
 # Tests in test_top; the others fail against the design today and run in test_top_known
 TOP_TESTS ?= registers queues reset read_error natural_q22 natural_q37 wpp_q22 wpp_q37 rewrite \
              ring reset_traffic random random_inter random_tiles large encoder read_errors damaged \
              limits_large limits_small gop_q22 gop_q37 gop_main10 gop_large entry_small entry_large \
-             entry_damaged_small entry_damaged_large entry_early_small entry_early_large
+             entry_damaged_small entry_damaged_large entry_early_small entry_early_large startup
 TOP_KNOWN ?=
 
 # The entry-point streams at the full 8192 width take several minutes, so only ENTRY_FULL=1 runs them
