@@ -333,6 +333,9 @@ typedef struct {
     /* damage: segment index plus one whose end flag is cleared, or set early at the first
        CTU of substream end_early_sub */
     int end_clear, end_early, end_early_sub;
+    /* damage: segment index plus one whose first remaining-level code at a Rice parameter of 3
+       or more gets a 31-one prefix and a level whose low 32 bits are small */
+    int wrap_level;
     int segment_ctus;
 } encp_t;
 
@@ -341,6 +344,9 @@ typedef struct {
     uint64_t escape_at[4], escape_two_groups, escape_longest, sign_hidden;
 } walk_stats_t;
 extern walk_stats_t walk_stats;
+
+/* Damaged remaining-level codes planted by the encoder (--wrap-level) */
+extern int wrap_planted_count;
 
 /* Tables */
 extern const uint8_t tab_lps[64][4];

@@ -264,6 +264,8 @@ static int cmd_encode(int argc, char **argv)
             }
         } else if (!strcmp(a, "--end-clear"))
             p.end_clear = atoi(v) + 1, i++;
+        else if (!strcmp(a, "--wrap-level"))
+            p.wrap_level = atoi(v) + 1, i++;
         else if (!strcmp(a, "--end-early") && i + 2 < argc)
             p.end_early = atoi(argv[i + 1]) + 1, p.end_early_sub = atoi(argv[i + 2]), i += 2;
         else if (!strcmp(a, "--random"))
@@ -285,6 +287,8 @@ static int cmd_encode(int argc, char **argv)
     }
     if (enc_trace)
         fclose(enc_trace);
+    if (p.wrap_level)
+        printf("nelmodel: %d damaged remaining-level codes planted\n", wrap_planted_count);
     f = fopen(out, "wb");
     if (!f)
         return 2;

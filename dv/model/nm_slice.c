@@ -7,6 +7,11 @@
 #define MINI(a, b) ((a) < (b) ? (a) : (b))
 
 walk_stats_t walk_stats;
+int wrap_planted_count;
+
+/* Encoder damage state of the segment being walked */
+static int wrap_left;
+static int wrap_planted;
 
 /* Code most probable and zero bins until three zero bytes open the substream,
    so the emulation-prevention byte lands at its third byte */
@@ -848,6 +853,16 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int scan, int
                 int64_t want = abs_gen[k] - base, cmax = 4 << rice;
                 int pfx = 0, limit = 32;
                 int want_ones = 0;
+                if (P->enc && wrap_left && rice >= 3) {
+                    /* Plant the damaged code: 31 ones, and a level of 2^32 plus 5 */
+                    int64_t low = cmax + (((1ll << 27) - 1) << (rice + 1));
+                    want = (1ll << 32) + 5 - base;
+                    if (want < low)
+                        want += 1ll << 32;
+                    wrap_left = 0;
+                    wrap_planted = 1;
+                    wrap_planted_count++;
+                }
                 if (P->enc) {
                     if (want < cmax) {
                         want_ones = (int)(want >> rice);
@@ -899,9 +914,11 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int scan, int
             num_sig++;
         }
 
-        /* Level range, checked after the sub-block's last bin */
-        if (level_over)
+        /* Level range, checked after the sub-block's last bin; the encoder codes on past a
+           planted code */
+        if (level_over && !(P->enc && wrap_planted))
             cab_fail(P, ERR_LEVEL_RANGE);
+        wrap_planted = 0;
 
         /* Coefficient record of the sub-block */
         if (nsig) {
@@ -1616,6 +1633,8 @@ int seg_walk(pic_t *P, const slice_t *sh, int seg_index, int start_ts, int *last
     P->err = 0;
     P->err_ctu = -1;
     *last_ctu = -1;
+    wrap_left = P->enc && P->ep->wrap_level == seg_index + 1;
+    wrap_planted = 0;
     if (P->cab.tr)
         fprintf(P->cab.tr, "S %d %d %d\n", seg_index, sh->slice_qp, init_type(sh));
     if (setjmp(jb)) {

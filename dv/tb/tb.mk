@@ -122,14 +122,20 @@ RANDOM_CASES := \
   seed130~--seed,130,--width,96,--height,152,--ctb,64,--min-cb,3,--min-tb,2,--max-tb,2,--depth-intra,3,--depth-inter,1,--tiles,2,2,--nonuniform,--slices,6,--pcm,--pcm-sizes,3,5,--pcm-bits,2,4,--tskip,--scaling,--no-sdh,--qp-delta,--density,81,--qp,0,--bitdepth,10,--frames,2 \
   seed140~--seed,140,--width,208,--height,128,--ctb,64,--min-cb,3,--min-tb,2,--max-tb,2,--depth-intra,3,--depth-inter,0,--tiles,1,1,--wpp,--slices,1,--dep-slices,--pcm-sizes,4,5,--pcm-bits,10,5,--scaling,--no-sao,--amp,--escapes,--zero-words,--epb-start,--density,62,--qp,17,--bitdepth,10,--frames,2,--inter \
   seed246~--seed,246,--width,256,--height,64,--ctb,64,--min-cb,6,--min-tb,4,--max-tb,4,--depth-intra,2,--depth-inter,2,--tiles,4,1,--nonuniform,--slices,2,--dep-slices,--pcm,--pcm-sizes,5,5,--pcm-bits,4,9,--tskip,--scaling,--no-sao,--escapes,--epb-start,--density,37,--qp,13,--bitdepth,10,--frames,2,--inter \
-  seed648~--seed,648,--width,104,--height,16,--ctb,16,--min-cb,3,--min-tb,2,--max-tb,2,--depth-intra,2,--depth-inter,0,--tiles,1,1,--nonuniform,--slices,6,--pcm,--pcm-sizes,4,4,--pcm-bits,7,3,--tskip,--scaling,--escapes,--zero-words,--epb-start,--density,86,--qp,29,--bitdepth,8,--frames,3,--inter
+  seed648~--seed,648,--width,104,--height,16,--ctb,16,--min-cb,3,--min-tb,2,--max-tb,2,--depth-intra,2,--depth-inter,0,--tiles,1,1,--nonuniform,--slices,6,--pcm,--pcm-sizes,4,4,--pcm-bits,7,3,--tskip,--scaling,--escapes,--zero-words,--epb-start,--density,86,--qp,29,--bitdepth,8,--frames,3,--inter \
+  wrap7~--seed,7,--width,128,--height,64,--ctb,16,--slices,3,--escapes,--density,70,--qp,8,--frames,2,--wrap-level,1
 
 $(TB_STREAMS)/random_cases.txt: $(NELMODEL) $(TB_DIR)/tb.mk
 	@mkdir -p $(TB_STREAMS)/random_cases
 	@rm -f $@.new; for spec in $(RANDOM_CASES); do \
 	  name=$${spec%%~*}; options=$$(echo "$${spec#*~}" | tr ',' ' '); \
 	  echo "random_cases: encoding $$name: $$options"; \
-	  $(NELMODEL) encode $$options -o $(TB_STREAMS)/random_cases/$$name.bin >/dev/null || exit 1; \
+	  $(NELMODEL) encode $$options -o $(TB_STREAMS)/random_cases/$$name.bin >$(TB_STREAMS)/random_cases/$$name.log || exit 1; \
+	  case $$name in wrap*) \
+	    grep -q "^nelmodel: [1-9][0-9]* damaged" $(TB_STREAMS)/random_cases/$$name.log && \
+	    $(NELMODEL) decode $(TB_STREAMS)/random_cases/$$name.bin --summary | grep -q "error 0x0[46]" || \
+	    { echo "random_cases: $$name has no damaged remaining-level code that the model rejects"; exit 1; };; \
+	  esac; \
 	  echo "$$name $(TB_STREAMS)/random_cases/$$name.bin" >>$@.new; \
 	done; mv $@.new $@
 
@@ -143,10 +149,11 @@ TOP_TABLE += \
   random_pcm_align_bins:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/seed130.bin;+RANDOM_COUNT=1;+RANDOM_SEED=130;+RANDOM_DAMAGE=100 \
   random_level_range_bins:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/seed140.bin;+RANDOM_COUNT=1;+RANDOM_SEED=140;+RANDOM_DAMAGE=100 \
   random_overrun_records:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/seed246.bin;+RANDOM_COUNT=1;+RANDOM_SEED=246;+RANDOM_DAMAGE=100 \
-  random_end_start_code:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/seed648.bin;+RANDOM_COUNT=1;+RANDOM_SEED=648;+RANDOM_DAMAGE=100
+  random_end_start_code:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/seed648.bin;+RANDOM_COUNT=1;+RANDOM_SEED=648;+RANDOM_DAMAGE=100 \
+  random_level_wrap:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/wrap7.bin;+RANDOM_COUNT=1;+RANDOM_SEED=7
 TOP_TESTS += random_read_error_header random_qp_delta_bins random_early_end_bins \
              random_end_missing_records random_pcm_align_bins random_overrun_records \
-             random_level_range_bins random_end_start_code
+             random_level_range_bins random_end_start_code random_level_wrap
 TOP_STREAM_TESTS += random_read_error_header random_qp_delta_bins random_early_end_bins \
                     random_end_missing_records random_pcm_align_bins random_level_range_bins \
                     random_overrun_records random_end_start_code
