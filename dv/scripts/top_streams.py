@@ -534,6 +534,35 @@ def make_startup(args):
     manifest.write(args.manifest)
 
 
+# An escape-heavy picture of the model's encoder, cut after every byte of its slice data, so that
+# OVERRUN aborts the segment at bins all through it
+OVERRUN_SWEEP = "--seed 5 --width 64 --height 32 --ctb 16 --max-tb 3 --escapes --density 90 --frames 2"
+
+
+def make_overrun_sweep(args):
+    manifest = Manifest(args.model)
+    path = os.path.join(args.out, "overrun_sweep.hevc")
+    subprocess.run([args.model, "encode"] + OVERRUN_SWEEP.split() + ["-o", path], check=True,
+                   stdout=subprocess.DEVNULL)
+    with open(path, "rb") as handle:
+        units = split_access_units(handle.read())
+    picture = units[1]
+    data = slices_of(picture)[-1]
+    sequence = [units[0]]
+    names = ["overrun_sweep_au0"]
+    wanted = [ERRORS_OK]
+    for end in range(data["end"] - 1, data["payload"] + 24, -1):
+        # A cut that ends in a zero byte would lend it to the next start code
+        if picture[end - 1] == 0:
+            continue
+        sequence.append(picture[:end])
+        names.append("overrun_sweep_cut%d" % end)
+        wanted.append(set(range(1, 256)))
+    log("overrun_sweep: %d cuts of a %d-byte picture" % (len(sequence) - 1, len(picture)))
+    manifest.add(os.path.join(args.out, "overrun_sweep.bin"), sequence, names, wanted)
+    manifest.write(args.manifest)
+
+
 def make_aggregate(args, gop=False):
     manifest = Manifest(args.model)
     config = NATURAL[1]
@@ -552,7 +581,8 @@ def main():
                                         "encoder", "limits_large", "limits_small", "gate",
                                         "entry_small", "entry_large", "entry_damaged_small",
                                         "entry_damaged_large", "entry_early_small",
-                                        "entry_early_large", "entry_full_large", "startup"))
+                                        "entry_early_large", "entry_full_large", "startup",
+                                        "overrun_sweep"))
     parser.add_argument("--out", required=True)
     parser.add_argument("--model", required=True)
     parser.add_argument("--manifest", required=True)
@@ -594,6 +624,8 @@ def main():
         make_entry(args)
     elif args.set == "startup":
         make_startup(args)
+    elif args.set == "overrun_sweep":
+        make_overrun_sweep(args)
     elif args.set == "gate":
         make_single(args, "testsrc2", NATURAL[0], 37, 1)
     else:

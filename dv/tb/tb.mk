@@ -87,6 +87,11 @@ TOP_TESTS ?= registers queues reset read_error natural_q22 natural_q37 wpp_q22 w
              entry_damaged_small entry_damaged_large entry_early_small entry_early_large startup
 TOP_KNOWN ?=
 
+# One escape-heavy picture cut after every byte of its slice data, so that OVERRUN aborts its
+# segment all through it; it fails against the design today (README, Known issues)
+TOP_TABLE += overrun_sweep:small:damaged:overrun_sweep:
+TOP_KNOWN += overrun_sweep
+
 # The entry-point streams at the full 8192 width take several minutes, so only ENTRY_FULL=1 runs them
 ifneq ($(ENTRY_FULL),)
 TOP_TESTS += entry_full_large
