@@ -68,10 +68,12 @@ package nel_startup_pkg;
     longint most;
   } sample_set_t;
 
-  function automatic void add(ref sample_set_t set, input longint value);
-    set.count++;
-    set.total += value;
-    if (value > set.most) set.most = value;
+  function automatic sample_set_t add(sample_set_t set, longint value);
+    sample_set_t result = set;
+    result.count++;
+    result.total += value;
+    if (value > result.most) result.most = value;
+    return result;
   endfunction
 
   function automatic void show(string label, sample_set_t set);
@@ -118,10 +120,10 @@ package nel_startup_pkg;
                    engine, p, seg_index[engine][first_seg], first_bin);
           faults++;
         end else if (disp_pending[engine][p]) begin
-          add(pic_pending, first_bin - disp_cycle[engine][p]);
-          add(pic_pending_gap, first_bin - seg_prev_bin[engine][first_seg]);
+          pic_pending = add(pic_pending, first_bin - disp_cycle[engine][p]);
+          pic_pending_gap = add(pic_pending_gap, first_bin - seg_prev_bin[engine][first_seg]);
         end else begin
-          add(pic_idle, first_bin - disp_cycle[engine][p]);
+          pic_idle = add(pic_idle, first_bin - disp_cycle[engine][p]);
         end
 
         // Segments: start to first bin
@@ -133,11 +135,11 @@ package nel_startup_pkg;
             faults++;
             continue;
           end
-          delay = seg_first_bin[engine][s] - seg_cycle[engine][s];
-          add(seg_all, delay);
-          if (s != first_seg) add(seg_later, delay);
-          else if (disp_pending[engine][p]) add(seg_first_pending, delay);
-          else add(seg_first_idle, delay);
+          delay   = seg_first_bin[engine][s] - seg_cycle[engine][s];
+          seg_all = add(seg_all, delay);
+          if (s != first_seg) seg_later = add(seg_later, delay);
+          else if (disp_pending[engine][p]) seg_first_pending = add(seg_first_pending, delay);
+          else seg_first_idle = add(seg_first_idle, delay);
         end
         first_seg += disp_segments[engine][p];
       end
@@ -149,6 +151,10 @@ package nel_startup_pkg;
     show("first segments on an idle engine, start to first bin", seg_first_idle);
     show("first segments of pending pictures, start to first bin", seg_first_pending);
     show("later segments, start to first bin", seg_later);
+    if (pic_idle.count == 0 || pic_pending.count == 0 || seg_all.count == 0) begin
+      $display("startup: a set of pictures or segments is empty");
+      faults++;
+    end
     return faults;
   endfunction
 

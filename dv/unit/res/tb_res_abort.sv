@@ -232,10 +232,15 @@ module tb_res_abort #(
     forever #5 clk = ~clk;
   end
 
-  // Run one block from tb_valid (cycle 0); abort at cycle abort_at, or never if it is negative.
-  // Returns the cycle in which each coded sub-block's last bin fired and the record words written.
-  task automatic run_block(input int block, input int abort_at, ref int close_at[$],
-                           ref longint unsigned got[$], output int done_pos);
+  // Results of a run: the cycle in which each coded sub-block's last bin fired, the record words
+  // written and the trace position reached before the abort
+  int close_at[$];
+  longint unsigned got[$];
+  int done_pos;
+  int sweep_runs;
+
+  // Run one block from tb_valid (cycle 0); abort at cycle abort_at, or never if it is negative
+  task automatic run_block(input int block, input int abort_at);
     int tpos, rel, avail, first_sb, count, quiet_at;
     bit active, aborted, returned;
     logic [3:0] hold_op;
@@ -395,8 +400,7 @@ module tb_res_abort #(
   endtask
 
   // Compare the words written with the records of the sub-blocks closed before the abort
-  task automatic check_words(input int block, input int abort_at, input int done_pos,
-                             ref longint unsigned got[$]);
+  task automatic check_words(input int block, input int abort_at);
     longint unsigned want[$];
     int first_sb;
     int kept;
@@ -439,14 +443,13 @@ module tb_res_abort #(
 
   initial begin
     string trace_path, rec_path;
-    int close_at[$];
     int ref_close[$];
-    longint unsigned got[$];
-    int done_pos;
     int swept;
+    int at;
     passed = 0;
     failed = 0;
-    runs   = 0;
+    runs = 0;
+    sweep_runs = 0;
     if (!$value$plusargs("trace=%s", trace_path)) trace_path = "abort.trace";
     if (!$value$plusargs("records=%s", rec_path)) rec_path = "abort.hex";
     if (!$value$plusargs("fire_pct=%d", fire_pct)) fire_pct = 85;
@@ -459,6 +462,11 @@ module tb_res_abort #(
     debug = $test$plusargs("debug");
     read_trace(trace_path);
     read_records(rec_path);
+    swept = 0;
+    foreach (sb_escape[k]) if (sb_escape[k]) swept++;
+    $display(
+        "res_abort: %0d sub-blocks with escape codes, aborts from %0d cycles before to %0d after their close",
+        swept, window_before, window_after);
     $display(
         "res_abort: %0d blocks, %0d coded sub-blocks, %0d record words from %s, TAIL_OVERLAP %0d",
         block_start.size(), sb_pos.size(), rec_words.size(), trace_path, TAIL_OVERLAP);
@@ -483,9 +491,17 @@ module tb_res_abort #(
 
     foreach (block_start[block]) begin
       // Find the close cycles without an abort, and check every record
-      run_block(block, -1, ref_close, got, done_pos);
+      run_block(block, -1);
       runs++;
-      check_words(block, -1, done_pos, got);
+      check_words(block, -1);
+      ref_close = close_at;
+      if (ref_close.size() != block_sb_count[block])
+        fail($sformatf(
+             "block %0d: %0d close cycles for %0d coded sub-blocks",
+             block,
+             ref_close.size(),
+             block_sb_count[block]
+             ));
       foreach (ref_close[k]) begin
         if (ref_close[k] < 0) fail($sformatf("block %0d: sub-block %0d never closed", block, k));
       end
@@ -495,21 +511,23 @@ module tb_res_abort #(
       foreach (ref_close[k]) begin
         if (!sb_escape[block_first_sb[block]+k]) continue;
         for (int d = -window_before; d <= window_after; d++) begin
-          int at = ref_close[k] + d;
+          at = ref_close[k] + d;
           if (at < 1) continue;
-          run_block(block, at, close_at, got, done_pos);
+          run_block(block, at);
           runs++;
           swept++;
+          sweep_runs++;
           // The run must match the reference run up to the abort
           foreach (close_at[j])
           if (close_at[j] >= 0 && close_at[j] != ref_close[j])
             fail($sformatf("block %0d: run with abort at %0d is not the reference run", block, at));
-          check_words(block, at, done_pos, got);
+          check_words(block, at);
         end
       end
       if ((block + 1) % 10 == 0)
         $display("res_abort: %0d blocks, %0d runs, %0d checks passed", block + 1, runs, passed);
     end
+    if (sweep_runs == 0) fail("no run aborted a block");
     finish_run();
   end
 
