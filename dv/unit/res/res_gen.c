@@ -563,9 +563,8 @@ static void wrap_block(block_t *b, int rice, int prefix, int offset)
     pos--;
     target = (uint64_t)rnd_range(1, 8);
     for (int w = 32; w > 0; w--) {
-        uint64_t mask = (w == 64) ? ~0ull : ((1ull << w) - 1);
-        s = (target - base - basev) & mask;
-        if (nb >= 64 || s < (1ull << nb))
+        s = (target - base - basev) & ((1ull << w) - 1);
+        if (s < (1ull << nb))
             break;
     }
     b->forced_rem = basev + s;
