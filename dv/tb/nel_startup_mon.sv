@@ -9,13 +9,19 @@ package nel_startup_pkg;
   longint disp_cycle[MAX_ENGINES][$];
   bit disp_pending[MAX_ENGINES][$];
   int disp_segments[MAX_ENGINES][$];
+  longint disp_beats[MAX_ENGINES][$];
+  longint disp_first_beat[MAX_ENGINES][$];
   int outstanding[MAX_ENGINES];
+
+  // Descriptor stream beats taken by each engine
+  longint beats[MAX_ENGINES];
 
   // Segment starts, with the bins around them
   longint seg_cycle[MAX_ENGINES][$];
   int seg_index[MAX_ENGINES][$];
   longint seg_first_bin[MAX_ENGINES][$];
   longint seg_prev_bin[MAX_ENGINES][$];
+  longint seg_beats[MAX_ENGINES][$];
   longint last_bin[MAX_ENGINES];
 
   // Engine paths, numbered as they are first seen
@@ -39,7 +45,16 @@ package nel_startup_pkg;
     disp_cycle[engine].push_back(cycle);
     disp_pending[engine].push_back(outstanding[engine] != 0);
     disp_segments[engine].push_back(segments);
+    disp_beats[engine].push_back(beats[engine]);
+    disp_first_beat[engine].push_back(-1);
     outstanding[engine]++;
+  endfunction
+
+  function automatic void note_beat(int engine, longint cycle);
+    int last;
+    last = disp_first_beat[engine].size() - 1;
+    if (last >= 0 && disp_first_beat[engine][last] < 0) disp_first_beat[engine][last] = cycle;
+    beats[engine]++;
   endfunction
 
   function automatic void note_done(int engine);
@@ -51,6 +66,7 @@ package nel_startup_pkg;
     seg_index[engine].push_back(index);
     seg_first_bin[engine].push_back(-1);
     seg_prev_bin[engine].push_back(last_bin[engine]);
+    seg_beats[engine].push_back(beats[engine]);
   endfunction
 
   function automatic void note_bin(int engine, longint cycle);
@@ -91,6 +107,9 @@ package nel_startup_pkg;
   // Print the figures of every engine together; returns the number of faults found
   function automatic int report();
     sample_set_t pic_idle = '{0, 0, 0};
+    sample_set_t idle_first_beat = '{0, 0, 0};
+    sample_set_t idle_first_segment = '{0, 0, 0};
+    sample_set_t idle_beats = '{0, 0, 0};
     sample_set_t pic_pending = '{0, 0, 0};
     sample_set_t pic_pending_gap = '{0, 0, 0};
     sample_set_t seg_all = '{0, 0, 0};
@@ -115,7 +134,8 @@ package nel_startup_pkg;
         longint first_bin;
         if (disp_segments[engine][p] == 0) continue;
         first_bin = seg_first_bin[engine][first_seg];
-        if (first_bin < 0 || seg_index[engine][first_seg] != 0) begin
+        if (first_bin < 0 || seg_index[engine][first_seg] != 0 ||
+            (!disp_pending[engine][p] && disp_first_beat[engine][p] < 0)) begin
           $display("startup: engine %0d picture %0d: first segment index %0d, first bin %0d",
                    engine, p, seg_index[engine][first_seg], first_bin);
           faults++;
@@ -124,6 +144,11 @@ package nel_startup_pkg;
           pic_pending_gap = add(pic_pending_gap, first_bin - seg_prev_bin[engine][first_seg]);
         end else begin
           pic_idle = add(pic_idle, first_bin - disp_cycle[engine][p]);
+          idle_first_beat =
+              add(idle_first_beat, disp_first_beat[engine][p] - disp_cycle[engine][p]);
+          idle_first_segment =
+              add(idle_first_segment, seg_cycle[engine][first_seg] - disp_cycle[engine][p]);
+          idle_beats = add(idle_beats, seg_beats[engine][first_seg] - disp_beats[engine][p]);
         end
 
         // Segments: start to first bin
@@ -145,6 +170,9 @@ package nel_startup_pkg;
       end
     end
     show("pictures on an idle engine, dispatch to first bin", pic_idle);
+    show("pictures on an idle engine, dispatch to first descriptor beat", idle_first_beat);
+    show("pictures on an idle engine, dispatch to first segment start", idle_first_segment);
+    show("pictures on an idle engine, descriptor beats before the first segment start", idle_beats);
     show("pending pictures, dispatch to first bin", pic_pending);
     show("pending pictures, last bin of the previous picture to first bin", pic_pending_gap);
     show("segments, start to first bin", seg_all);
@@ -167,7 +195,9 @@ module nel_startup_disp_mon (
     input wire       disp_valid,
     input wire       disp_ready,
     input wire [9:0] disp_seg_count,
-    input wire       eng_done_valid
+    input wire       eng_done_valid,
+    input wire       ds_rd_valid,
+    input wire       ds_rd_ready
 );
   longint cycle = 0;
   int engine;
@@ -177,6 +207,7 @@ module nel_startup_disp_mon (
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && eng_done_valid) nel_startup_pkg::note_done(engine);
+    if (rst_n && ds_rd_valid && ds_rd_ready) nel_startup_pkg::note_beat(engine, cycle);
     if (rst_n && disp_valid && disp_ready)
       nel_startup_pkg::note_dispatch(engine, cycle, int'(disp_seg_count));
   end
@@ -225,7 +256,9 @@ bind nel_eng nel_startup_disp_mon u_nel_startup_disp_mon (
     .disp_valid    (disp_valid),
     .disp_ready    (disp_ready),
     .disp_seg_count(disp_seg_count),
-    .eng_done_valid(eng_done_valid)
+    .eng_done_valid(eng_done_valid),
+    .ds_rd_valid   (ds_rd_valid),
+    .ds_rd_ready   (ds_rd_ready)
 );
 
 bind nel_ctu nel_startup_seg_mon u_nel_startup_seg_mon (
