@@ -7,6 +7,10 @@
 #define MINI(a, b) ((a) < (b) ? (a) : (b))
 
 walk_stats_t walk_stats;
+int wrap_planted_count;
+
+/* Encoder damage state of the segment being walked */
+static int wrap_left;
 
 /* Code most probable and zero bins until three zero bytes open the substream,
    so the emulation-prevention byte lands at its third byte */
@@ -861,6 +865,15 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int scan, int
                 int64_t want = abs_gen[k] - base, cmax = 4 << rice;
                 int pfx = 0;
                 int want_ones = 0;
+                if (P->enc && wrap_left && rice >= 3) {
+                    /* Plant the damaged code: 31 ones, and a level of 2^32 plus 5 */
+                    int64_t low = cmax + (((1ll << 27) - 1) << (rice + 1));
+                    want = (1ll << 32) + 5 - base;
+                    if (want < low)
+                        want += 1ll << 32;
+                    wrap_left = 0;
+                    wrap_planted_count++;
+                }
                 if (P->enc) {
                     if (want < cmax) {
                         want_ones = (int)(want >> rice);
@@ -1629,6 +1642,7 @@ int seg_walk(pic_t *P, const slice_t *sh, int seg_index, int start_ts, int *last
     P->err = 0;
     P->err_ctu = -1;
     *last_ctu = -1;
+    wrap_left = P->enc && P->ep->wrap_level == seg_index + 1;
     if (P->cab.tr)
         fprintf(P->cab.tr, "S %d %d %d\n", seg_index, sh->slice_qp, init_type(sh));
     if (setjmp(jb)) {

@@ -36,6 +36,14 @@ GOP_CTB = {
     "natural_gop32": (("208x120_ctb32", "208x120", "ctu=32"),),
 }
 
+# Small multi-slice intra pictures for the start-up figures: source, configuration, QP
+STARTUP = (
+    ("testsrc2", ("208x120_s3", "208x120", "ctu=16:slices=3"), 22),
+    ("mandelbrot", ("208x120_s3", "208x120", "ctu=16:slices=3"), 37),
+    ("testsrc2", ("208x120_wpp_s2", "208x120", "ctu=16:wpp=1:slices=2"), 37),
+    ("mandelbrot", ("416x240_s4", "416x240", "ctu=32:slices=4"), 37),
+)
+
 VCL_TYPES = set(range(0, 10)) | set(range(16, 22))
 AU_START_TYPES = set(range(32, 36)) | {39} | set(range(41, 45)) | set(range(48, 56))
 ERRORS_OK = {0}
@@ -710,6 +718,44 @@ def make_header_errors(args):
     manifest.write(args.manifest)
 
 
+def make_startup(args):
+    manifest = Manifest(args.model)
+    for source, config, qp in STARTUP:
+        name, units = natural_units(args.out, source, config, config[2], qp, args.frames)
+        manifest.add(os.path.join(args.out, name + ".bin"), units,
+                     ["%s_au%d" % (name, k) for k in range(len(units))])
+    manifest.write(args.manifest)
+
+
+# An escape-heavy picture of the model's encoder, cut after every byte of its slice data, so that
+# OVERRUN aborts the segment at bins all through it
+OVERRUN_SWEEP = "--seed 5 --width 64 --height 32 --ctb 16 --max-tb 3 --escapes --density 90 --frames 2"
+
+
+def make_overrun_sweep(args):
+    manifest = Manifest(args.model)
+    path = os.path.join(args.out, "overrun_sweep.hevc")
+    subprocess.run([args.model, "encode"] + OVERRUN_SWEEP.split() + ["-o", path], check=True,
+                   stdout=subprocess.DEVNULL)
+    with open(path, "rb") as handle:
+        units = split_access_units(handle.read())
+    picture = units[1]
+    data = slices_of(picture)[-1]
+    sequence = [units[0]]
+    names = ["overrun_sweep_au0"]
+    wanted = [ERRORS_OK]
+    for end in range(data["end"] - 1, data["payload"] + 24, -1):
+        # A cut that ends in a zero byte would lend it to the next start code
+        if picture[end - 1] == 0:
+            continue
+        sequence.append(picture[:end])
+        names.append("overrun_sweep_cut%d" % end)
+        wanted.append(set(range(1, 256)))
+    log("overrun_sweep: %d cuts of a %d-byte picture" % (len(sequence) - 1, len(picture)))
+    manifest.add(os.path.join(args.out, "overrun_sweep.bin"), sequence, names, wanted)
+    manifest.write(args.manifest)
+
+
 def make_aggregate(args, gop=False):
     manifest = Manifest(args.model)
     config = NATURAL[1]
@@ -730,7 +776,8 @@ def main():
                                         "entry_small", "entry_large", "entry_damaged_small",
                                         "entry_damaged_large", "entry_early_small",
                                         "entry_early_large", "entry_full_large",
-                                        "header_errors", "overflow"))
+                                        "header_errors", "overflow", "startup",
+                                        "overrun_sweep"))
     parser.add_argument("--out", required=True)
     parser.add_argument("--model", required=True)
     parser.add_argument("--manifest", required=True)
@@ -776,6 +823,10 @@ def main():
         make_header_errors(args)
     elif args.set == "overflow":
         make_overflow(args)
+    elif args.set == "startup":
+        make_startup(args)
+    elif args.set == "overrun_sweep":
+        make_overrun_sweep(args)
     elif args.set == "gate":
         make_single(args, "testsrc2", NATURAL[0], 37, 1)
     else:
