@@ -34,13 +34,20 @@ done
 mkdir -p "$out"
 rm -rf "$out/stages"
 echo "synth: $top from $filelist"
-gatesyn --top "$top" "${libs[@]}" --sdc "$sdc" --same-polarity \
+gatesyn --top "$top" "${libs[@]}" --sdc "$sdc" --sdc-dir "$(dirname "$sdc")" --same-polarity \
   --threads "${SYNTH_THREADS:-$(nproc)}" --stat "$out/stat.txt" --stages "$out/stages" \
   -o "$out/$top.v" "$@" -f "$filelist" >"$out/synth.log" 2>&1 || {
   grep -E '^ERROR' "$out/synth.log" | head -n 20 >&2 || tail -n 20 "$out/synth.log" >&2
   echo "synth: $top failed" >&2
   exit 1
 }
+
+# Fail on a constraint that synthesis could not apply
+if grep -q 'SDC-002' "$out/synth.log"; then
+  grep 'SDC-002' "$out/synth.log" | head -n 5 >&2
+  echo "synth: $top has constraints that were not applied" >&2
+  exit 1
+fi
 
 # Keep the summary, the area and the latest paths
 summary=$(grep -E 'FLOW-04[0-5]\]' "$out/synth.log" || true)
