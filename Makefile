@@ -51,10 +51,10 @@ UNIT           ?= nel_bin
 SYNTH_FILELIST ?= rtl/nel_large.f
 SYNTH_UNITS    ?= nel_bin nel_ctu nel_res nel_eng nel_hdr nel_fetch nel_out nel_csr nel_sched nel_nal
 synth_unit:
-	$(call synth_run,$(UNIT),$(SYNTH_FILELIST),syn/nel.sdc,$(BUILD)/synth/$(UNIT))
+	$(call synth_run,$(UNIT),$(SYNTH_FILELIST),syn/nel_synth.sdc,$(BUILD)/synth/$(UNIT))
 
 synth:
-	$(call synth_run,nel_top_large,rtl/nel_large.f,syn/nel.sdc,$(BUILD)/synth/nel_top_large)
+	$(call synth_run,nel_top_large,rtl/nel_large.f,syn/nel_synth.sdc,$(BUILD)/synth/nel_top_large)
 
 # Synthesize one build with a margin on the paths into the bin loop's S2 registers
 PATHS_BUILD  ?= large

@@ -13,9 +13,9 @@ gate: gate_reset gate_registers gate_natural
 # Synthesize the small build; a clock miss still leaves a netlist to simulate
 gate_netlist: $(GATE_NETLIST)
 
-$(GATE_NETLIST): rtl/nel_small.f syn/nel.sdc $(wildcard rtl/*/*.v rtl/include/*.vh rtl/hdr/*.vh)
+$(GATE_NETLIST): rtl/nel_small.f syn/nel.sdc syn/nel_synth.sdc $(wildcard rtl/*/*.v rtl/include/*.vh rtl/hdr/*.vh)
 	@mkdir -p $(GATE_BUILD)
-	$(call synth_run,nel_top_small,rtl/nel_small.f,syn/nel.sdc,$(GATE_BUILD)/synth) || [ $$? -eq 2 ]
+	$(call synth_run,nel_top_small,rtl/nel_small.f,syn/nel_synth.sdc,$(GATE_BUILD)/synth) || [ $$? -eq 2 ]
 
 # File lists with the cell models and the macro models in place of the RTL
 $(GATE_BUILD)/reset.f $(GATE_BUILD)/registers.f: $(GATE_NETLIST)
