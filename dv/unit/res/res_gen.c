@@ -368,7 +368,7 @@ static void encode(block_t *b)
                 int rice = invoked ? last_rice + (last_abs > 3 * (1 << last_rice) ? 1 : 0) : 0;
                 if (rice > 4)
                     rice = 4;
-                int cut = (err_left == ERR_PREFIX_LIMIT) && !cut_done && !b->huge;
+                int cut = (err_left == ERR_PREFIX_LIMIT) && !cut_done && !b->huge && !b->forced;
                 if (b->forced && n == b->forced_pos) {
                     put_forced_prefix(rice);
                     cut_done = 1;
