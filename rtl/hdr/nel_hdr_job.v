@@ -157,7 +157,7 @@ module nel_hdr_job #(
   reg [AXI_ADDR_WIDTH-1:0] nal_end_reg, nal_end_next;
   reg nal_end_known_reg, nal_end_known_next;
   reg nal_base_layer_reg, nal_base_layer_next;
-  reg [AXI_ADDR_WIDTH:0] head_end_reg, head_end_next;
+  reg [AXI_ADDR_WIDTH-1:0] head_addr_reg, head_addr_next;
   reg seg_bad_reg, seg_bad_next;
   reg [7:0] seg_err_reg, seg_err_next;
   reg cut_unit_reg, cut_unit_next;
@@ -212,7 +212,11 @@ module nel_hdr_job #(
 
   wire is_slice = (nal_type_reg <= 6'd9) || (nal_type_reg >= 6'd16 && nal_type_reg <= 6'd21);
   wire is_eos = (nal_type_reg == 6'd36) || (nal_type_reg == 6'd37);
-  wire head_cut = nu_end_valid_reg && ({1'b0, nu_end_reg} < head_end_reg);
+
+  // Add the header length after the unit's address is registered. The address comes from a
+  // port, and a wide add behind the port's input delay missed setup in the layout.
+  wire [AXI_ADDR_WIDTH:0] head_end = {1'b0, head_addr_reg} + {{AXI_ADDR_WIDTH - 1{1'b0}}, 2'd2};
+  wire head_cut = nu_end_valid_reg && ({1'b0, nu_end_reg} < head_end);
 
   // Record the first error of the job
   task automatic job_error;
@@ -249,7 +253,7 @@ module nel_hdr_job #(
     nal_end_next        = nal_end_reg;
     nal_end_known_next  = nal_end_known_reg;
     nal_base_layer_next = nal_base_layer_reg;
-    head_end_next       = head_end_reg;
+    head_addr_next      = head_addr_reg;
     seg_bad_next        = seg_bad_reg;
     seg_err_next        = seg_err_reg;
     data_addr_next      = data_addr_reg;
@@ -323,7 +327,7 @@ module nel_hdr_job #(
           nal_type_next       = nu_type;
           nal_tid_next        = nu_tid;
           nal_base_layer_next = (nu_layer_id == 6'd0);
-          head_end_next       = {1'b0, nu_addr} + {{AXI_ADDR_WIDTH - 1{1'b0}}, 2'd2};
+          head_addr_next      = nu_addr;
           nal_end_known_next  = 1'b0;
           cut_unit_next       = 1'b0;
           state_next          = J_HEAD_WAIT;
@@ -571,7 +575,7 @@ module nel_hdr_job #(
       nal_end_reg        <= {AXI_ADDR_WIDTH{1'b0}};
       nal_end_known_reg  <= 1'b0;
       nal_base_layer_reg <= 1'b0;
-      head_end_reg       <= {AXI_ADDR_WIDTH + 1{1'b0}};
+      head_addr_reg      <= {AXI_ADDR_WIDTH{1'b0}};
       seg_bad_reg        <= 1'b0;
       seg_err_reg        <= 8'd0;
       cut_unit_reg       <= 1'b0;
@@ -602,7 +606,7 @@ module nel_hdr_job #(
       nal_end_reg        <= nal_end_next;
       nal_end_known_reg  <= nal_end_known_next;
       nal_base_layer_reg <= nal_base_layer_next;
-      head_end_reg       <= head_end_next;
+      head_addr_reg      <= head_addr_next;
       seg_bad_reg        <= seg_bad_next;
       seg_err_reg        <= seg_err_next;
       cut_unit_reg       <= cut_unit_next;
