@@ -25,13 +25,63 @@ run_row() {
     echo "$id	gone	$file:$line no longer holds the drawn text"
     return
   fi
-  if make -C "$copy" --no-print-directory "$test" BUILD="$copy/build" >"$copy/test.log" 2>&1; then
-    echo "$id	survived	$file:$line $operator, $test passed"
-  else
+  if ! make -C "$copy" --no-print-directory "$test" BUILD="$copy/build" >"$copy/test.log" 2>&1; then
     echo "$id	killed	$file:$line $operator, by $test"
+    return
+  fi
+  local module
+  module=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$root/dv/mutants/equivalent.tsv")
+  if [ -z "$module" ]; then
+    echo "$id	survived	$file:$line $operator, $test passed"
+    return
+  fi
+  if prove_equivalent "$copy" "$file" "$module"; then
+    echo "$id	proved	$file:$line $operator, $module proved equivalent by eqy"
+  else
+    echo "$id	unproved	$file:$line $operator, $test passed and eqy did not prove $module equivalent"
   fi
 }
-export -f run_row
+
+# Prove the faulty module of a copy equivalent to the module of the tree
+prove_equivalent() {
+  local copy=$1 file=$2 module=$3
+  local folder=$copy/build/eqy
+  mkdir -p "$folder"
+  # Map memories to registers and hide combinational names before matching.
+  # Unnamed read ports are otherwise paired by their numbers, which shift when
+  # the fault adds a port, and a loop variable's final value is no output.
+  local prepare="prep -top $module
+memory_map
+opt_clean
+select -set ports i:* o:* %u
+select -set state t:* %x:+[Q] w:* %i
+rename -hide w:* @ports @state %u %d"
+  cat >"$folder/proof.eqy" <<EOF
+[gold]
+read_slang -I $root/rtl/include --top $module $root/$file
+$prepare
+
+[gate]
+read_slang -I $copy/rtl/include --top $module $copy/$file
+$prepare
+
+[match *]
+gold-nomatch /\\\$.*/
+gate-nomatch /\\\$.*/
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+EOF
+  (cd "$folder" && eqy -f -j 2 proof.eqy >"$copy/eqy.log" 2>&1) &&
+    grep -q 'DONE (PASS, rc=0)' "$copy/eqy.log"
+}
+export -f run_row prove_equivalent
 export work root
 
 rows=()
@@ -61,7 +111,10 @@ results=$(printf '%s\0' "${rows[@]}" | xargs -0 -n 7 -P "$jobs" bash -c 'run_row
 echo "$results" | sort | sed 's/^/mutants: /'
 
 killed=$(grep -c $'\tkilled\t' <<<"$results")
+proved=$(grep -c $'\tproved\t' <<<"$results")
+unproved=$(grep -c $'\tunproved\t' <<<"$results")
 survived=$(grep -c $'\tsurvived\t' <<<"$results")
 gone=$(grep -c $'\tgone\t' <<<"$results")
-echo "mutants: $killed killed, $survived survived, $gone with their line gone, $waived waived, $skipped not run"
-[ "$survived" -eq 0 ] && [ "$gone" -eq 0 ] && [ "$killed" -eq $((${#rows[@]} / 7)) ]
+echo "mutants: $killed killed, $proved proved equivalent, $unproved not proved, $survived survived, $gone with their line gone, $waived waived, $skipped not run"
+[ "$survived" -eq 0 ] && [ "$unproved" -eq 0 ] && [ "$gone" -eq 0 ] &&
+  [ $((killed + proved)) -eq $((${#rows[@]} / 7)) ]
