@@ -343,5 +343,20 @@ fixed random source, half in control logic, each with an operator from a
 fixed list, and they are never applied to the product. A row leaves the
 table only when it no longer builds or its line is gone, and a later draw
 only adds rows. Two rows are waived in ``dv/mutants/waivers.tsv``, each
-with the reason it cannot change any output. Of the other 28 rows, every
-one is killed by its test.
+with the reason it cannot change any output.
+
+A row whose fault cannot change any output is listed in
+``dv/mutants/equivalent.tsv`` with the module that holds it. For such a row
+the run still applies the fault to a copy and runs the test, and when the
+test passes it proves the faulty module of the copy equivalent to the
+module of the tree with eqy, which reads both with Yosys and read_slang.
+Before matching, memories are mapped to registers and every name other
+than a port or a register output is hidden, so the two modules are compared
+at their ports and registers. The row counts as proved only when eqy
+passes, and a proof that fails or cannot run fails the run, as a survivor
+does.
+
+Of the 28 rows that are not waived, 27 are killed by their tests. M32 adds a
+fifth pass to the loop in ``nel_res_byp_suffix`` that picks the raise rows
+of the four codes, and that pass writes an element that does not exist. It
+passes ``make test_res`` and is proved equivalent.
