@@ -873,7 +873,12 @@ the late inputs before their real values to check that no candidate
 depends on them, and compares every coefficient record word. Its traces
 come from a generator of random coefficient blocks (every size, component,
 scan order, transform skip, bypass, sign hiding, levels up to 32767 and
-both errors) and from the reference model's streams.
+both errors) and from the reference model's streams. Further runs of
+generated blocks and of the model's streams hand the next block over in the
+``tb_done`` cycle itself (the back-to-back handoff) or one or two cycles
+after it, and drive other legal values on the ``tb_`` fields in every cycle
+without ``tb_valid``. The share of handoffs in the ``tb_done`` cycle is 30
+to 100 percent per run, and a run that makes none fails.
 
 The unit test sets ``TAIL_OVERLAP`` to 1. The same test replays intra-only libx265 streams (two pictures each,
 decoded by the reference model into traces) with ``s2_fire`` always high,

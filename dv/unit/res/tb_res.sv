@@ -208,20 +208,63 @@ module tb_res;
   int fire_pct;
   int afull_pct;
   longint unsigned got_words[$];
+  int b2b_pct;
+  bit field_noise;
+  bit ret_pending;
+  int ret_pos;
+  int b2b_starts;
+  int late_starts[3];
   logic [29:0] cand_early;
   int byp_avail;
   bit debug;
 
-  function automatic int next_block();
+  function automatic int next_block(input int from);
     int p;
-    p = tpos;
+    p = from;
     while (p < t_kind.size() && t_kind[p] != K_X && t_kind[p] != K_ERR) p++;
     return p;
   endfunction
 
+  // Hand the block at trace entry p over
+  task automatic start_block(input int p);
+    tpos = p;
+    expect_err = 0;
+    if (t_kind[tpos] == K_ERR) begin
+      expect_err = t_a[tpos];
+      tpos++;
+    end
+    tb_valid = 1'b1;
+    tb_log2 = t_a[tpos][2:0];
+    tb_cidx = t_b[tpos][1:0];
+    tb_scan = t_f[tpos][1:0];
+    tb_ts_allowed = t_f[tpos][2];
+    tb_bypass = t_f[tpos][3];
+    tb_sdh = t_f[tpos][4];
+    tpos++;
+    starting = 1;
+    got_words.delete();
+  endtask
+
+  // Pick the cycles from a return to the next handoff
+  task automatic pick_gap();
+    if (perf) begin
+      gap = 0;
+    end else if (b2b_pct > 0) begin
+      gap = $urandom_range(1);
+      late_starts[gap+1]++;
+    end else begin
+      gap = $urandom_range(3);
+    end
+  endtask
+
   task automatic finish_run();
     $display("res: %0d blocks (%0d with errors), %0d regular and %0d bypass bins in %0d cycles",
              blocks, err_blocks, bins_reg, bins_byp, cycles);
+    if (b2b_pct > 0) begin
+      $display("res: handoffs in the tb_done cycle %0d, one cycle later %0d, two cycles later %0d",
+               b2b_starts, late_starts[1], late_starts[2]);
+      if (b2b_starts == 0) fail("no handoff in a tb_done cycle");
+    end
     if (perf) report_perf();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("test_res failed");
@@ -265,6 +308,8 @@ module tb_res;
     if (!$value$plusargs("records=%s", rec_path)) rec_path = "res_records.txt";
     if (!$value$plusargs("fire_pct=%d", fire_pct)) fire_pct = 85;
     if (!$value$plusargs("afull_pct=%d", afull_pct)) afull_pct = 10;
+    if (!$value$plusargs("b2b_pct=%d", b2b_pct)) b2b_pct = 0;
+    field_noise = $test$plusargs("field_noise");
     debug = $test$plusargs("debug");
     perf  = $test$plusargs("perf");
     if (!$value$plusargs("name=%s", perf_name)) perf_name = trace_path;
@@ -305,6 +350,10 @@ module tb_res;
     expect_err = 0;
     gap = 0;
     idle_cycles = 0;
+    ret_pending = 0;
+    ret_pos = 0;
+    b2b_starts = 0;
+    foreach (late_starts[i]) late_starts[i] = 0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
@@ -322,8 +371,29 @@ module tb_res;
       abort = 1'b0;
       tb_valid = 1'b0;
       starting = 0;
-      if (!active) begin
-        p = next_block();
+      ret_pending = 0;
+
+      // Drive other values on the block fields between handoffs
+      if (field_noise) begin
+        tb_log2 = 3'($urandom_range(5, 2));
+        tb_cidx = 2'($urandom_range(2));
+        tb_scan = 2'($urandom_range(2));
+        {tb_ts_allowed, tb_bypass, tb_sdh} = 3'($urandom_range(7));
+      end
+
+      // Hand the next block over in the return cycle of this one
+      if (active && expect_err == 0 && hold_op == `NEL_OP_NONE &&
+          hold_n == {1'b0, `NEL_STALL_HANDOFF} && tpos < t_kind.size() && t_kind[tpos] == K_E &&
+          $urandom_range(99) < b2b_pct) begin
+        p = next_block(tpos + 1);
+        if (p < t_kind.size() && !(t_kind[p] == K_ERR && rec_busy)) begin
+          ret_pending = 1;
+          ret_pos = tpos;
+          b2b_starts++;
+          start_block(p);
+        end
+      end else if (!active) begin
+        p = next_block(tpos);
         // Let the records of the last block drain before the end or an error block
         if (p >= t_kind.size()) begin
           if (!rec_busy) begin
@@ -336,22 +406,7 @@ module tb_res;
         end else if (t_kind[p] == K_ERR && rec_busy) begin
           gap = 0;
         end else begin
-          tpos = p;
-          expect_err = 0;
-          if (t_kind[tpos] == K_ERR) begin
-            expect_err = t_a[tpos];
-            tpos++;
-          end
-          tb_valid = 1'b1;
-          tb_log2 = t_a[tpos][2:0];
-          tb_cidx = t_b[tpos][1:0];
-          tb_scan = t_f[tpos][1:0];
-          tb_ts_allowed = t_f[tpos][2];
-          tb_bypass = t_f[tpos][3];
-          tb_sdh = t_f[tpos][4];
-          tpos++;
-          starting = 1;
-          got_words.delete();
+          start_block(p);
         end
       end
       rec_afull = ($urandom_range(99) < afull_pct);
@@ -467,26 +522,37 @@ module tb_res;
         idle_cycles = 0;
         continue;
       end
+      if (ret_pending && !tb_done) begin
+        fail("no tb_done with the HANDOFF NONE of a finished block in S2");
+        finish_run();
+      end
       if (tb_done) begin
         if (!active) fail("tb_done outside a block");
         if (hold_op != `NEL_OP_NONE || hold_n != {1'b0, `NEL_STALL_HANDOFF})
           fail("return without a HANDOFF NONE in S2");
-        if (expect_err != 0) fail("block ended without its error");
-        if (tpos >= t_kind.size() || t_kind[tpos] != K_E) begin
-          fail("block returned before the end of its trace");
-          while (tpos < t_kind.size() && t_kind[tpos] != K_E) tpos++;
-        end else begin
+        if (ret_pending) begin
+          // The old block's trace end was checked before the handoff
           passed++;
+        end else begin
+          if (expect_err != 0) fail("block ended without its error");
+          if (tpos >= t_kind.size() || t_kind[tpos] != K_E) begin
+            fail("block returned before the end of its trace");
+            while (tpos < t_kind.size() && t_kind[tpos] != K_E) tpos++;
+          end else begin
+            passed++;
+          end
+          tpos++;
+          active = 0;
         end
-        tpos++;
-        active = 0;
         blocks++;
         if (blocks % 100 == 0) $display("res: %0d blocks, %0d checks passed", blocks, passed);
         hold_op = `NEL_OP_NONE;
         hold_n = {1'b0, `NEL_STALL_HANDOFF};
-        gap = perf ? 0 : $urandom_range(3);
         idle_cycles = 0;
-        continue;
+        if (!ret_pending) begin
+          pick_gap();
+          continue;
+        end
       end
 
       // Advance the core model

@@ -13,6 +13,11 @@ RES_BUILD := $(BUILD)/res
 RES_GEN_RUNS := 1:1500:85:10 2:1500:60:40 3:1500:100:0 4:1500:75:25
 # Model streams: seed and encoder options
 RES_MODEL_RUNS := 1: 2: 3:--tskip 4:--bypass 5:--escapes 6:--tskip,--density,3 7:--no-sdh 8:--escapes,--tskip
+# Handoffs in the tb_done cycle or one or two cycles after it, with other values on the block
+# fields between handoffs: generated seed, blocks, fire percent, almost-full percent and percent
+# of handoffs in the tb_done cycle, then the model streams above with the percent given
+RES_B2B_RUNS := 5:1500:85:10:50 6:1500:100:0:100 7:1500:60:40:70 8:1500:85:25:30
+RES_B2B_MODEL_PCT := 60
 
 # Natural streams: name, source, size and libx265 parameters, intra only
 RES_X265 := \
@@ -55,6 +60,21 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	  $(call sim_run,tb_res,files.f,+trace=model$$seed.trace +records=model$$seed.hex,$$seed) \
 	    >model$$seed.log 2>&1 || { tail -20 model$$seed.log; exit 1; }; \
 	  tail -1 model$$seed.log; runs=$$((runs + 1)); \
+	done; \
+	for run in $(RES_B2B_RUNS); do \
+	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; b2b=$$5; \
+	  echo "test_res: back-to-back handoffs, generated seed $$seed, $$count blocks, $$b2b% in the tb_done cycle"; \
+	  ./res_gen $$seed $$count b2b$$seed.trace b2b$$seed.hex; \
+	  $(call sim_run,tb_res,files.f,+trace=b2b$$seed.trace +records=b2b$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +b2b_pct=$$b2b +field_noise,$$seed) \
+	    >b2b$$seed.log 2>&1 || { tail -20 b2b$$seed.log; exit 1; }; \
+	  grep '^res: handoffs' b2b$$seed.log; tail -1 b2b$$seed.log; runs=$$((runs + 1)); \
+	done; \
+	for run in $(RES_MODEL_RUNS); do \
+	  seed=$${run%%:*}; \
+	  echo "test_res: back-to-back handoffs, model stream seed $$seed, $(RES_B2B_MODEL_PCT)% in the tb_done cycle"; \
+	  $(call sim_run,tb_res,files.f,+trace=model$$seed.trace +records=model$$seed.hex +b2b_pct=$(RES_B2B_MODEL_PCT) +field_noise,$$seed) \
+	    >b2b_model$$seed.log 2>&1 || { tail -20 b2b_model$$seed.log; exit 1; }; \
+	  grep '^res: handoffs' b2b_model$$seed.log; tail -1 b2b_model$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	command -v ffmpeg >/dev/null || { echo "test_res: ffmpeg not found"; exit 1; }; \
 	mkdir -p x265; \
