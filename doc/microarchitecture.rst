@@ -1292,8 +1292,11 @@ read carries ``AXI_READ``. The fourth error response in a row, with no good
 beat between them, gives that picture up. The sequencer then aborts the
 segment being decoded with ``AXI_READ`` and writes its slice end record,
 drops the picture's records and entry points left in the queues, and ends
-the picture with its picture end record (status ``AXI_READ``), so segments
-not yet started get no slice end record.
+the picture with its picture end record, so segments not yet started get
+no slice end record. The status of that record and the completion's error
+are the first error of the picture, as for any other picture. That is
+``AXI_READ`` unless a segment of the picture failed before the read error,
+in which case both carry that segment's error and its CTU.
 
 The segment loop drives the record FIFO input with a valid and ready pair.
 Ready depends only on the FIFO and on the owners' words, never on the
@@ -1372,13 +1375,22 @@ from a memory with 4 to 40 cycles of latency and random gaps, withholds
 model writes for each picture into the record buffer, dispatches every
 picture as soon as the engine takes it, and compares the CTU section word
 by word and the completion's error, error CTU and bins with the model. It
-runs 20 libx265 streams, 28 random-syntax encoder streams and 15 runs with
+runs 20 libx265 streams, 30 random-syntax encoder streams and 19 runs with
 descriptor read errors, some of which give the picture up. Four of these
 runs read the damaged streams described below, so a picture has both a read
-error and a segment that ends in ``END_MISSING``. When such a picture
-completes with ``AXI_READ``, the read error was its first error, and the
-test expects ``AXI_READ`` in its picture end record in place of the model's
-status. Twelve of the
+error and a segment that ends in ``END_MISSING``. Four more runs read two
+streams whose first segment sets its end flag early (``EARLY_END`` in the
+first CTU, or in the first CTU of the second wavefront row), with the read
+errors on the record of a late segment, which the reader takes only after
+the first segment has failed. Two of these runs give the picture up. The
+test expects the model's ``EARLY_END`` in the picture end record and the
+completion, and checks that the failed segment's slice end record leaves
+the engine before the first error response. In every run the test
+attributes the read error to the picture whose header section holds the
+failed beat. It accepts ``AXI_READ`` in place of the model's status only
+where the read error can have come first, that is, when no slice end record
+with a segment error of that picture has left the engine before the first
+error response. Twelve of the
 libx265 streams are intra-only (two pictures each, QP 22 and 37, 64x64,
 208x120 and 416x240, with slices and wavefronts). The other eight have
 eight 208x120 pictures in the default GOP of P and B pictures: one per

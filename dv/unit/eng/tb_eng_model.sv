@@ -47,6 +47,9 @@ class eng_stream;
   int err_beat;
   int err_len = 1;
   int err_count;
+  // Time and address of each error response taken
+  longint err_times[$];
+  longint unsigned err_addrs[$];
   int beats;
   int ranges;
   int flushes;
@@ -70,6 +73,8 @@ class eng_stream;
     range_addr.delete();
     err_beat  = 0;
     err_count = 0;
+    err_times.delete();
+    err_addrs.delete();
     range_end.delete();
     range_time.delete();
     beat_started = 1'b0;
@@ -107,6 +112,8 @@ class eng_stream;
     if (taken) begin
       beats++;
       if (rd_err) begin
+        err_times.push_back($time);
+        err_addrs.push_back(beat_addr);
         drop_all();
         busy_left = $urandom_range(flush_max, 1);
       end else if (rd_last) begin
@@ -179,6 +186,8 @@ class eng_job;
   bit [31:0] got_err_ctu;
   longint got_bins;
   longint got_cycles;
+  // Output time of the first slice end record with a segment error, -1 if none
+  longint damage_time = -1;
 endclass
 
 module tb_eng_model;
@@ -421,6 +430,11 @@ module tb_eng_model;
           check(open_job >= 0, "WORD outside a picture");
           pending.push_back(rs_data);
           if (rs_last && (open_job >= 0) && (open_job < jobs.size())) begin
+            // Note when the picture's first segment error leaves the engine
+            if ((pending[0][7:0] == `NEL_REC_SLICE_END) && (pending[0][37:30] != 8'd0) &&
+                (pending[0][37:30] != `NEL_ERR_AXI_READ) && (jobs[open_job].damage_time < 0)) begin
+              jobs[open_job].damage_time = $time;
+            end
             foreach (pending[i]) jobs[open_job].got_words.push_back(pending[i]);
             pending.delete();
           end
@@ -608,7 +622,8 @@ module tb_eng_model;
 
   // Run one stream file through the model and the engine
   task automatic run_stream(input string path, input string name, input string dump_dir,
-                            input int ds_err_beat, input int ds_err_len, input int expect_error);
+                            input int ds_err_beat, input int ds_err_len, input int expect_error,
+                            input bit damage_first);
     int fd;
     int value;
     int size = 0;
@@ -637,6 +652,8 @@ module tb_eng_model;
     ds.err_beat = ds_err_beat;
     ds.err_len = ds_err_len;
     ds.err_count = 0;
+    ds.err_times.delete();
+    ds.err_addrs.delete();
     fd = $fopen(path, "rb");
     check(fd != 0, $sformatf("%s opens", path));
     if (fd == 0) return;
@@ -743,6 +760,10 @@ module tb_eng_model;
       int n = (job.got_words.size() < job.exp_words.size()) ? job.got_words.size() :
           job.exp_words.size();
       int first = -1;
+      bit hit;
+      bit read_first;
+      longint err_time;
+      longint unsigned err_addr;
       tag = $sformatf("%s job %0d", name, job.index);
       for (int w = 0; w < n; w++) begin
         if (job.got_words[w] != job.exp_words[w]) begin
@@ -752,23 +773,47 @@ module tb_eng_model;
       end
       if ((first < 0) && (job.got_words.size() != job.exp_words.size())) first = n;
 
-      // A descriptor read error marks the picture AXI_READ, and retries lose nothing
-      if ((ds_err_beat != 0) && (job.got_error == `NEL_ERR_AXI_READ)) begin
+      // A descriptor read error marks the picture AXI_READ unless an error came before it
+      hit = 0;
+      foreach (ds.err_addrs[e]) begin
+        if (!hit && (ds.err_addrs[e] >= job.rec_base) && (ds.err_addrs[e] < job.rec_base + REC_STRIDE)) begin
+          hit = 1;
+          err_time = ds.err_times[e];
+          err_addr = ds.err_addrs[e];
+        end
+      end
+      if (hit) begin
         read_failed++;
-        check(job.got_err_ctu == 32'hFFFFFFFF, $sformatf("%s: no CTU for a read error", tag));
-        job.exp_error   = `NEL_ERR_AXI_READ;
-        job.exp_err_ctu = 32'hFFFFFFFF;
-        // Expect AXI_READ in the picture end record even where the model has a slice data error.
-        // The completion reports the first error of the picture, so the read error came first.
-        if ((job.exp_words.size() > 0) && (job.exp_words[$][7:0] == `NEL_REC_PICTURE_END)) begin
+        $display("%s: first read error at header word %0d, %0d cycles %s its first segment error",
+                 tag, (err_addr - job.rec_base) / 8,
+                 ((job.damage_time < 0) ? err_time - start_cycle :
+                  (err_time > job.damage_time) ? err_time - job.damage_time :
+                  job.damage_time - err_time) / 10,
+                 (job.damage_time < 0) ? "into the run, without" :
+                 (err_time > job.damage_time) ? "after" : "before");
+        // A segment error already written out came first, so the read error cannot be the first.
+        // Otherwise either can be first, unless the model has no segment error.
+        read_first = !((job.exp_error != 0) && (job.damage_time >= 0) &&
+                       (job.damage_time < err_time));
+        if (damage_first) begin
+          check(!read_first, $sformatf(
+                "%s: the segment error leaves the engine before the first read error", tag));
+        end
+        read_first = read_first && ((job.exp_error == 0) || (job.got_error == `NEL_ERR_AXI_READ));
+        if (read_first) begin
+          job.exp_error   = `NEL_ERR_AXI_READ;
+          job.exp_err_ctu = 32'hFFFFFFFF;
+        end
+        if (read_first && (job.exp_words.size() > 0) &&
+            (job.exp_words[$][7:0] == `NEL_REC_PICTURE_END)) begin
           if (job.exp_words[$][27:20] != 8'd0) begin
             $display("%s: picture end status AXI_READ in place of the model's %02h", tag,
                      job.exp_words[$][27:20]);
           end
           job.exp_words[$][27:20] = `NEL_ERR_AXI_READ;
-        end
-        if ((first == job.exp_words.size() - 1) && (job.got_words[first] == job.exp_words[first])) begin
-          first = -1;
+          if ((first == job.exp_words.size() - 1) && (job.got_words[first] == job.exp_words[first])) begin
+            first = -1;
+          end
         end
 
         // A picture whose reads are given up ends early with its picture end record
@@ -777,8 +822,14 @@ module tb_eng_model;
           given_up++;
           check(job.opened && job.closed && job.done, $sformatf(
                 "%s: opened, closed and completed", tag));
-          check((last_word[7:0] == `NEL_REC_PICTURE_END) && (last_word[27:20] == `NEL_ERR_AXI_READ),
-                $sformatf("%s: picture end record with AXI_READ after the read is given up", tag));
+          check((last_word[7:0] == `NEL_REC_PICTURE_END) && (last_word[27:20] == job.exp_error[7:0]),
+                $sformatf("%s: picture end status %02h after the read is given up, expected %02h",
+                          tag, last_word[27:20], job.exp_error));
+          check(job.got_error == job.exp_error, $sformatf(
+                "%s: error %02h after the read is given up, expected %02h", tag, job.got_error,
+                job.exp_error));
+          check(job.got_err_ctu == job.exp_err_ctu, $sformatf(
+                "%s: error CTU %h, expected %h", tag, job.got_err_ctu, job.exp_err_ctu));
           continue;
         end
       end
@@ -810,7 +861,7 @@ module tb_eng_model;
 
     if (ds_err_beat != 0) begin
       check(read_failed >= 1, $sformatf(
-            "%s: %0d pictures report the injected read errors", name, read_failed));
+            "%s: %0d pictures take the injected read errors", name, read_failed));
       check((given_up == 1) == (ds_err_len > 3), $sformatf(
             "%s: %0d pictures given up after %0d errors in a row", name, given_up, ds_err_len));
     end
@@ -882,6 +933,9 @@ module tb_eng_model;
     int err_beat;
     int err_len;
     int expect_error;
+    int damage_first;
+    int beat3;
+    int len3;
     int seed = 1;
     int streams = 0;
 
@@ -920,9 +974,14 @@ module tb_eng_model;
       if (fields < 2) continue;
       err_beat = 0;
       err_len = 1;
+      damage_first = 0;
       expect_error = -1;
       if ((fields == 3) && ($sscanf(option, "dserr=%d:%d", err_beat, err_len) != 2)) begin
         err_beat = 0;
+      end
+      // A third number marks a run whose segment error is written out before the read error
+      if ((fields == 3) && ($sscanf(option, "dserr=%d:%d:%d", beat3, len3, damage_first) != 3)) begin
+        damage_first = 0;
       end
       if ((fields == 3) && ($sscanf(option, "expect=%h", expect_error) != 1)) begin
         expect_error = -1;
@@ -931,7 +990,7 @@ module tb_eng_model;
       $display("stream %s: %s%s", name, path, (err_beat != 0) ? $sformatf
                (", descriptor read errors on beats %0d to %0d", err_beat, err_beat + err_len - 1)
                : "");
-      run_stream(path, name, dump_dir, err_beat, err_len, expect_error);
+      run_stream(path, name, dump_dir, err_beat, err_len, expect_error, damage_first != 0);
     end
     if (fd != 0) $fclose(fd);
     if (trace_fd != 0) $fclose(trace_fd);

@@ -96,10 +96,14 @@ ENG_MODEL_RANDOM := \
   tiles20~42~--ctb,16,--width,192,--height,128,--tiles,6,4,--max-tb,4,--segment-ctus,80,--frames,2
 
 # Damaged encoder streams: name, encoder seed, encoder options, error that the model must give.
-# The first segment has more than 16 entry points and no end flag on its last CTU.
+# In the _noend streams the first segment has more than 16 entry points and no end flag on its
+# last CTU. In the _early streams the first segment sets its end flag early, in its first CTU
+# (slices_early, 7 segments) or in the first CTU of its second row (wpp_early, 10 segments).
 ENG_MODEL_DAMAGED := \
   wpp18ep_noend~41~--ctb,16,--width,112,--height,320,--wpp,--max-tb,4,--segment-ctus,129,--frames,2,--end-clear,0~08 \
-  tiles20_noend~42~--ctb,16,--width,192,--height,128,--tiles,6,4,--max-tb,4,--segment-ctus,80,--frames,2,--end-clear,0~08
+  tiles20_noend~42~--ctb,16,--width,192,--height,128,--tiles,6,4,--max-tb,4,--segment-ctus,80,--frames,2,--end-clear,0~08 \
+  slices_early~11~--ctb,16,--width,128,--height,96,--slices,8,--max-tb,4,--end-early,0,0~02 \
+  wpp_early~45~--ctb,16,--width,112,--height,320,--wpp,--max-tb,4,--segment-ctus,14,--end-early,0,1~02
 
 # Descriptor read errors: name, stream, first beat and count of error responses in a row
 # (more than three in a row give the picture up; beat 9 of tsrc64_q22 falls in the read-ahead
@@ -108,6 +112,10 @@ ENG_MODEL_DAMAGED := \
 # wpp18ep_head_rd1 follows a picture given up, whose skipped segment must not drop its entry points).
 # The _noend runs put the same errors on the damaged streams, so one picture has both a read error
 # and a segment that ends in END_MISSING.
+# The _early runs put the errors on a late segment's record (beat 20, segment 6 of 7 in
+# slices_early, and beat 29, segment 8 of 10 in wpp_early), which the reader can take only after the
+# first segment has failed, so the segment error is the first error of the picture. The third number marks such a
+# run, and the test checks that the slice end record of that error leaves the engine first.
 ENG_MODEL_ERRORS := \
   tsrc64_next_rd1~tsrc64_q22~9:1 \
   slices6_rd1~slices6~5:1 \
@@ -123,7 +131,11 @@ ENG_MODEL_ERRORS := \
   wpp18ep_noend_head_rd1~wpp18ep_noend~8:1 \
   wpp18ep_noend_again_rd1~wpp18ep_noend~16:1 \
   tiles20_noend_head_rd2~tiles20_noend~9:2 \
-  tiles20_noend_head_give~tiles20_noend~8:4
+  tiles20_noend_head_give~tiles20_noend~8:4 \
+  slices_early_rd2~slices_early~20:2:1 \
+  slices_early_give~slices_early~20:4:1 \
+  wpp_early_rd1~wpp_early~29:1:1 \
+  wpp_early_give~wpp_early~29:6:1
 
 ENG_MODEL_MANIFEST := $(ENG_MODEL_BUILD)/streams.txt
 
