@@ -764,6 +764,8 @@ module tb_eng_model;
       bit read_first;
       longint err_time;
       longint unsigned err_addr;
+      longint distance;
+      string order;
       tag = $sformatf("%s job %0d", name, job.index);
       for (int w = 0; w < n; w++) begin
         if (job.got_words[w] != job.exp_words[w]) begin
@@ -784,13 +786,19 @@ module tb_eng_model;
       end
       if (hit) begin
         read_failed++;
+        // Give the distance from the first segment error, or from the start without one
+        if (job.damage_time < 0) begin
+          order = "into the run, without";
+          distance = err_time - start_cycle;
+        end else if (err_time > job.damage_time) begin
+          order = "after";
+          distance = err_time - job.damage_time;
+        end else begin
+          order = "before";
+          distance = job.damage_time - err_time;
+        end
         $display("%s: first read error at header word %0d, %0d cycles %s its first segment error",
-                 tag, (err_addr - job.rec_base) / 8,
-                 ((job.damage_time < 0) ? err_time - start_cycle :
-                  (err_time > job.damage_time) ? err_time - job.damage_time :
-                  job.damage_time - err_time) / 10,
-                 (job.damage_time < 0) ? "into the run, without" :
-                 (err_time > job.damage_time) ? "after" : "before");
+                 tag, (err_addr - job.rec_base) / 8, distance / 10, order);
         // A segment error already written out came first, so the read error cannot be the first.
         // Otherwise either can be first, unless the model has no segment error.
         read_first = !((job.exp_error != 0) && (job.damage_time >= 0) &&
