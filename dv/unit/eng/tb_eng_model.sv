@@ -830,12 +830,20 @@ module tb_eng_model;
           given_up++;
           check(job.opened && job.closed && job.done, $sformatf(
                 "%s: opened, closed and completed", tag));
-          check((last_word[7:0] == `NEL_REC_PICTURE_END) && (last_word[27:20] == job.exp_error[7:0]),
-                $sformatf("%s: picture end status %02h after the read is given up, expected %02h",
-                          tag, last_word[27:20], job.exp_error));
+          check(
+              (last_word[7:0] == `NEL_REC_PICTURE_END) && (last_word[27:20] == job.exp_error[7:0]),
+              $sformatf(
+              "%s: picture end status %02h after the read is given up, expected %02h",
+              tag,
+              last_word[27:20],
+              job.exp_error
+              ));
           check(job.got_error == job.exp_error, $sformatf(
-                "%s: error %02h after the read is given up, expected %02h", tag, job.got_error,
-                job.exp_error));
+                "%s: error %02h after the read is given up, expected %02h",
+                tag,
+                job.got_error,
+                job.exp_error
+                ));
           check(job.got_err_ctu == job.exp_err_ctu, $sformatf(
                 "%s: error CTU %h, expected %h", tag, job.got_err_ctu, job.exp_err_ctu));
           continue;
@@ -988,7 +996,9 @@ module tb_eng_model;
         err_beat = 0;
       end
       // A third number marks a run whose segment error is written out before the read error
-      if ((fields == 3) && ($sscanf(option, "dserr=%d:%d:%d", beat3, len3, damage_first) != 3)) begin
+      if ((fields == 3) && ($sscanf(
+              option, "dserr=%d:%d:%d", beat3, len3, damage_first
+          ) != 3)) begin
         damage_first = 0;
       end
       if ((fields == 3) && ($sscanf(option, "expect=%h", expect_error) != 1)) begin

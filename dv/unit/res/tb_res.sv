@@ -311,7 +311,7 @@ module tb_res;
     if (!$value$plusargs("b2b_pct=%d", b2b_pct)) b2b_pct = 0;
     field_noise = $test$plusargs("field_noise");
     debug = $test$plusargs("debug");
-    perf  = $test$plusargs("perf");
+    perf = $test$plusargs("perf");
     if (!$value$plusargs("name=%s", perf_name)) perf_name = trace_path;
     if (perf) begin
       fire_pct  = 100;
@@ -384,7 +384,9 @@ module tb_res;
       // Hand the next block over in the return cycle of this one
       if (active && expect_err == 0 && hold_op == `NEL_OP_NONE &&
           hold_n == {1'b0, `NEL_STALL_HANDOFF} && tpos < t_kind.size() && t_kind[tpos] == K_E &&
-          $urandom_range(99) < b2b_pct) begin
+          $urandom_range(
+              99
+          ) < b2b_pct) begin
         p = next_block(tpos + 1);
         if (p < t_kind.size() && !(t_kind[p] == K_ERR && rec_busy)) begin
           ret_pending = 1;
