@@ -154,16 +154,46 @@ module nel_ade (
   );
 
   // Decode a regular bin
+  localparam NUM_QUARTER = 4;
+  localparam SUM_W = RANGE_W + 1;
+
   reg [7:0] rlps;
   reg [2:0] lps_shift;
+  reg [RANGE_W-1:0] rmps;
+  reg reg_lps;
+  reg [RANGE_W-1:0] quarter_rmps[0:NUM_QUARTER-1];
+  reg [NUM_QUARTER-1:0] quarter_lps;
+  reg [SUM_W-1:0] cmp_add;
+  reg [SUM_W-1:0] cmp_sub;
+  reg [SUM_W-1:0] cmp_half;
+  reg [SUM_W-1:0] cmp_carry;
+  reg [SUM_W-1:0] cmp_sum;
+  integer q;
+
+  // Resolve all four quarters before the range selects one
+  always @* begin
+    for (q = 0; q < NUM_QUARTER; q = q + 1) begin
+      quarter_rmps[q] = range_reg - {1'b0, op_row[8*q+:8]};
+
+      // Test offset + rLPS - range for sign with one carry-save level and one carry chain
+      cmp_add = {1'b0, offset_reg};
+      cmp_sub = ~{1'b0, range_reg};
+      cmp_half = cmp_add ^ cmp_sub ^ {2'b00, op_row[8*q+:8]};
+      cmp_carry = {
+        (cmp_add[SUM_W-2:0] & cmp_sub[SUM_W-2:0])
+                   | (cmp_add[SUM_W-2:0] & {1'b0, op_row[8*q+:8]})
+                   | (cmp_sub[SUM_W-2:0] & {1'b0, op_row[8*q+:8]}),
+        1'b1
+      };
+      cmp_sum = cmp_half + cmp_carry;
+      quarter_lps[q] = !cmp_sum[SUM_W-1];
+    end
+  end
 
   always @* begin
-    case (range_reg[7:6])
-      2'd0: rlps = op_row[7:0];
-      2'd1: rlps = op_row[15:8];
-      2'd2: rlps = op_row[23:16];
-      default: rlps = op_row[31:24];
-    endcase
+    rlps    = op_row[8*range_reg[7:6]+:8];
+    rmps    = quarter_rmps[range_reg[7:6]];
+    reg_lps = quarter_lps[range_reg[7:6]];
     if (rlps[7]) lps_shift = 3'd1;
     else if (rlps[6]) lps_shift = 3'd2;
     else if (rlps[5]) lps_shift = 3'd3;
@@ -172,8 +202,6 @@ module nel_ade (
     else lps_shift = 3'd6;
   end
 
-  wire [RANGE_W-1:0] rmps = range_reg - {1'b0, rlps};
-  wire               reg_lps = (offset_reg >= rmps);
   wire               mps_shift = !rmps[8];
   wire [RANGE_W-1:0] lps_base = offset_reg - rmps;
   wire [RANGE_W-1:0] lps_fill = {3'b000, fd_win[31:26]} >> (3'd6 - lps_shift);
