@@ -137,8 +137,12 @@ module nel_res #(
   wire [4:0] nsigns = nsig - {4'd0, hidden};
   wire [2:0] sign_n = (nsigns > 5'd4) ? 3'd4 : nsigns[2:0];
   wire [3:0] ngt1_m1 = (nsig > 5'd8) ? 4'd7 : nsig[3:0] - 4'd1;
+  // Offer the list with and without the greater2 bin's coefficient, so the
+  // bypass list picks one after its own lookups rather than behind the bin
+  wire load_up = (phase_reg == P_GT2) && s2_bin;
   reg [15:0] need;
   reg [15:0] need_load;
+  reg [15:0] need_up;
   integer i;
   always @(*) begin
     for (i = 0; i < 16; i = i + 1) begin
@@ -146,8 +150,9 @@ module nel_res #(
       else if (i >= 8) need[i] = 1'b1;
       else need[i] = g1r_reg[i] && (g1first_reg != i[3:0]);
     end
-    need_load = need;
-    if ((phase_reg == P_GT2) && s2_bin) need_load[g1first_reg] = 1'b1;
+    need_up = need;
+    need_up[g1first_reg] = 1'b1;
+    need_load = load_up ? need_up : need;
   end
   wire need_any = (need != 16'd0);
   wire [4:0] sign_left = nsigns - sign_k_reg;
@@ -544,7 +549,9 @@ module nel_res #(
       .count_load             (count_load),
       .count_value            (count_value),
       .remaining_load         (rem_load),
-      .remaining_need         (need_load),
+      .remaining_need         (need),
+      .remaining_need_up      (need_up),
+      .remaining_up           (load_up),
       .remaining_greater1_rank(g1first_reg),
       .remaining_greater1_any (any_g1_reg),
       .byp_used               (byp_used),

@@ -7,6 +7,8 @@ module nel_res_byp_level (
     input  wire        clr,
     input  wire        remaining_load,
     input  wire [15:0] remaining_need,
+    input  wire [15:0] remaining_need_up,
+    input  wire        remaining_up,
     input  wire [ 3:0] remaining_greater1_rank,
     input  wire        remaining_greater1_any,
     input  wire        advance,
@@ -99,7 +101,7 @@ module nel_res_byp_level (
     level2_suffix_next = level2_suffix_reg;
     level2_base_next = level2_base_reg;
     if (remaining_load) begin
-      need_next = remaining_need;
+      need_next = remaining_up ? remaining_need_up : remaining_need;
       greater1_rank_next = remaining_greater1_rank;
       greater1_any_next = remaining_greater1_any;
     end
@@ -127,8 +129,17 @@ module nel_res_byp_level (
   // registers, and pick one with the late advance
   wire [15:0] need_rest3 = need_rest2 & (need_rest2 - 16'd1);
   wire [15:0] need_rest4 = need_rest3 & (need_rest3 - 16'd1);
-  wire [15:0] load_rest = remaining_need & (remaining_need - 16'd1);
-  wire [15:0] load_rest2 = load_rest & (load_rest - 16'd1);
+  wire [15:0] plain_rest = remaining_need & (remaining_need - 16'd1);
+  wire [15:0] plain_rest2 = plain_rest & (plain_rest - 16'd1);
+  wire [15:0] up_rest = remaining_need_up & (remaining_need_up - 16'd1);
+  wire [15:0] up_rest2 = up_rest & (up_rest - 16'd1);
+
+  // Resolve both loads ahead of the late greater2 bin
+  wire [3:0] load_rank = remaining_up ? lowest(remaining_need_up) : lowest(remaining_need);
+  wire [3:0] load_rank2 = remaining_up ? lowest(up_rest) : lowest(plain_rest);
+  wire [3:0] load_rank3 = remaining_up ? lowest(up_rest2) : lowest(plain_rest2);
+  wire load_last = remaining_up ? (up_rest == 16'd0) : (plain_rest == 16'd0);
+  wire load_last2 = remaining_up ? (up_rest2 == 16'd0) : (plain_rest2 == 16'd0);
   wire advance_one = advance && first_end;
   wire advance_two = advance && second_end;
   reg [3:0] first_rank_next, second_rank_next;
@@ -145,10 +156,10 @@ module nel_res_byp_level (
       first_last_next  = (need_rest2 == 16'd0);
       second_last_next = (need_rest3 == 16'd0);
     end else if (remaining_load) begin
-      first_rank_next  = lowest(remaining_need);
-      second_rank_next = lowest(load_rest);
-      first_last_next  = (load_rest == 16'd0);
-      second_last_next = (load_rest2 == 16'd0);
+      first_rank_next  = load_rank;
+      second_rank_next = load_rank2;
+      first_last_next  = load_last;
+      second_last_next = load_last2;
     end else begin
       first_rank_next  = lowest(need_reg);
       second_rank_next = lowest(need_rest);
@@ -169,9 +180,9 @@ module nel_res_byp_level (
     base_step[2] = base_of(lowest(need_rest2), greater1_any_next, greater1_rank_next);
     base_step[3] = base_of(lowest(need_rest3), greater1_any_next, greater1_rank_next);
     base_step[4] = base_of(lowest(need_rest4), greater1_any_next, greater1_rank_next);
-    base_load_step[0] = base_of(lowest(remaining_need), greater1_any_next, greater1_rank_next);
-    base_load_step[1] = base_of(lowest(load_rest), greater1_any_next, greater1_rank_next);
-    base_load_step[2] = base_of(lowest(load_rest2), greater1_any_next, greater1_rank_next);
+    base_load_step[0] = base_of(load_rank, remaining_greater1_any, remaining_greater1_rank);
+    base_load_step[1] = base_of(load_rank2, remaining_greater1_any, remaining_greater1_rank);
+    base_load_step[2] = base_of(load_rank3, remaining_greater1_any, remaining_greater1_rank);
     if (advance_two) begin
       first_base_next  = base_step[2];
       second_base_next = base_step[3];
@@ -201,9 +212,7 @@ module nel_res_byp_level (
     second_last <= second_last_next;
   end
 
-  assign load_base = base_of(
-      lowest(remaining_need), remaining_greater1_any, remaining_greater1_rank
-  );
+  assign load_base = base_of(load_rank, remaining_greater1_any, remaining_greater1_rank);
 
   always @(posedge clk) begin
     if (!rst_n || clr) begin
