@@ -163,9 +163,16 @@ module nel_ade (
   reg reg_lps;
   reg [RANGE_W-1:0] quarter_rmps[0:NUM_QUARTER-1];
   reg [NUM_QUARTER-1:0] quarter_lps;
+  reg [RANGE_W-1:0] quarter_base[0:NUM_QUARTER-1];
+  reg [RANGE_W-1:0] lps_base;
   reg [SUM_W-1:0] cmp_add;
   reg [SUM_W-1:0] cmp_sub;
+  reg [SUM_W-1:0] cmp_row;
   reg [SUM_W-1:0] cmp_half;
+  // The carry out of the sign bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [SUM_W-1:0] cmp_major;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [SUM_W-1:0] cmp_carry;
   reg [SUM_W-1:0] cmp_sum;
   integer q;
@@ -178,15 +185,13 @@ module nel_ade (
       // Test offset + rLPS - range for sign with one carry-save level and one carry chain
       cmp_add = {1'b0, offset_reg};
       cmp_sub = ~{1'b0, range_reg};
-      cmp_half = cmp_add ^ cmp_sub ^ {2'b00, op_row[8*q+:8]};
-      cmp_carry = {
-        (cmp_add[SUM_W-2:0] & cmp_sub[SUM_W-2:0])
-                   | (cmp_add[SUM_W-2:0] & {1'b0, op_row[8*q+:8]})
-                   | (cmp_sub[SUM_W-2:0] & {1'b0, op_row[8*q+:8]}),
-        1'b1
-      };
+      cmp_row = {2'b00, op_row[8*q+:8]};
+      cmp_half = cmp_add ^ cmp_sub ^ cmp_row;
+      cmp_major = (cmp_add & cmp_sub) | (cmp_add & cmp_row) | (cmp_sub & cmp_row);
+      cmp_carry = {cmp_major[SUM_W-2:0], 1'b1};
       cmp_sum = cmp_half + cmp_carry;
       quarter_lps[q] = !cmp_sum[SUM_W-1];
+      quarter_base[q] = cmp_sum[RANGE_W-1:0];
     end
   end
 
@@ -194,6 +199,7 @@ module nel_ade (
     rlps    = op_row[8*range_reg[7:6]+:8];
     rmps    = quarter_rmps[range_reg[7:6]];
     reg_lps = quarter_lps[range_reg[7:6]];
+    lps_base = quarter_base[range_reg[7:6]];
     if (rlps[7]) lps_shift = 3'd1;
     else if (rlps[6]) lps_shift = 3'd2;
     else if (rlps[5]) lps_shift = 3'd3;
@@ -203,7 +209,6 @@ module nel_ade (
   end
 
   wire               mps_shift = !rmps[8];
-  wire [RANGE_W-1:0] lps_base = offset_reg - rmps;
   wire [RANGE_W-1:0] lps_fill = {3'b000, fd_win[31:26]} >> (3'd6 - lps_shift);
   wire [RANGE_W-1:0] lps_range = {1'b0, rlps} << lps_shift;
   wire [RANGE_W-1:0] lps_offset = (lps_base << lps_shift) | lps_fill;
