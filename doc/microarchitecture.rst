@@ -501,23 +501,25 @@ Bin core internals
 S1 reads the contexts of both candidates on the two read ports of the
 flip-flop store, and the selected candidate enters S2 with its state. The
 regular decode in S2 looks up the ``rangeTabLps`` row of that state for all
-four ``qRangeIdx`` values, selects one entry by ``ivlCurrRange[7:6]``,
-subtracts, compares and renormalizes by the leading zeros of ``rLPS`` (1 to
-6) or by one for the MPS. ``nel_ctx`` flags a read of the context that a
-regular bin in S2 is about to write. S2 computes both possible next states
-from its registered state, and the resolved bin picks one of them, so
-forwarding adds one 2:1 multiplexer after the decision.
+four ``qRangeIdx`` values and resolves the bin for each of them before
+``ivlCurrRange[7:6]`` selects one. Each quarter forms ``ivlOffset + rLPS -
+ivlCurrRange`` with one carry-save level and one carry chain. Its sign is the
+LPS decision, and its low nine bits are the offset left after an LPS, ready
+for the renormalization shift by the leading zeros of ``rLPS`` (1 to 6). The
+MPS range ``ivlCurrRange - rLPS`` is also formed for all four quarters and
+renormalized by one when it falls below 256. ``nel_ctx`` flags a read of the
+context that a regular bin in S2 is about to write. S2 computes both possible
+next states from its registered state, and the resolved bin picks one of
+them, so forwarding adds one 2:1 multiplexer after the decision.
 
 The row lookup sits in S2 for timing. S1 starts from the owner's
 registered state, but the owner's index logic (the next transform-tree node
 after a leaf, for example) takes more than half of the period before the
 154-way read, so a lookup behind the read left S1 at the edge of the
 period. In S2 the lookup runs from the state register while the range
-register fans out to the regular and bypass decoders, so it does not
-lengthen the path from the range through the decision to the candidate
-select. The change also removes the 32-bit row register and replaces the
-four lookups of each engine (one behind each read port and one for each
-next state) with one.
+register fans out to the four quarter decisions. The change also removes
+the 32-bit row register and replaces the four lookups of each engine (one
+behind each read port and one for each next state) with one.
 
 Three ways were weighed. Registering the next index in each syntax unit
 would shorten the largest part of S1, but it changes the candidate logic of
@@ -527,6 +529,28 @@ S2 changes only the core, and a synthesis of ``nel_bin`` alone still met
 the clock with 100 ps asked on the paths into its S2 registers, so that
 option was built and then measured on the large build (``make
 synth_paths``, see the sign-off document).
+
+The resolved bin is the latest signal of the engine, and every owner
+register that it reaches is timed from the range register. The decision
+therefore selects among finished results wherever it can. In the quarter
+decode the range passes one adder and a 4:1 multiplexer before the bin,
+where it passed a 4:1 multiplexer, a subtractor and a comparator before.
+In the residual bypass unit, the greater2 bin adds its coefficient to the
+list of coefficients that need a remaining level. ``nel_res`` passes the
+list both with and without that coefficient, ``nel_res_byp_level`` finds
+the first three entries and their base levels for both, and the bin picks
+one result. Before, the bin set the bit ahead of two clear-lowest steps and
+three 16-bit priority encoders.
+
+Both changes keep every cycle as it was. They were chosen by measurement
+on the large build with the synthesis constraints, which ask for 33 ps of
+setup margin beyond the layout's uncertainty (``make synth``). Before them
+the clock was missed by 70 ps, with the latest path from the range register
+into the third base level of the residual list. The quarter decode alone
+left a miss of 61 ps. Taking the LPS offset from the quarter sums as well,
+and resolving the residual list for both greater2 outcomes, met the clock
+with 78 ps to spare, and the latest path now runs from a residual register
+into the S2 state.
 
 The bypass path compares ``ivlOffset`` with the next four stream bits
 appended against 1 to 15 times the range. These multiples are registered
