@@ -550,7 +550,8 @@ into the third base level of the residual list. The quarter decode alone
 left a miss of 61 ps. Taking the LPS offset from the quarter sums as well,
 and resolving the residual list for both greater2 outcomes, met the clock
 with 78 ps to spare, and the latest path now runs from a residual register
-into the S2 state.
+into the S2 state. The small build meets the same constraints with 13 ps to
+spare (``make gate_netlist``).
 
 The bypass path compares ``ivlOffset`` with the next four stream bits
 appended against 1 to 15 times the range. These multiples are registered
