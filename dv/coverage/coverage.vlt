@@ -31,7 +31,7 @@ coverage_off -file "*rtl/eng/nel_res_scan4_inv.v" -lines 63
 // Probability state 63: initialization (H.265 9.3.2.2) and the transitions of
 // Table 9-53 keep pStateIdx of a regular context in 0 to 62
 // Only pStateIdx 63 selects this item, and no context reaches it: `default: trans_lps`
-coverage_off -file "*rtl/eng/nel_ade.v" -lines 141
+coverage_off -file "*rtl/eng/nel_ade.v" -lines 137
 // Only pStateIdx 63 selects this item, and no context reaches it: `default: row`
 coverage_off -file "*rtl/eng/nel_ade_lps.v" -lines 74
 
@@ -44,13 +44,13 @@ coverage_off -file "*rtl/eng/nel_ctx.v" -lines 72
 // The state register only holds its named states: `default: state_next = E_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_entry.v" -lines 139
 // The state register only holds its named states: `default: state_next = J_IDLE;`
-coverage_off -file "*rtl/hdr/nel_hdr_job.v" -lines 539
+coverage_off -file "*rtl/hdr/nel_hdr_job.v" -lines 543
 // The state register only holds its named states: `default: state_next = S_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_lt.v" -lines 239
 // The state register only holds its named states: `default: state_next = S_IDLE;`
-coverage_off -file "*rtl/hdr/nel_hdr_pic.v" -lines 498
+coverage_off -file "*rtl/hdr/nel_hdr_pic.v" -lines 502
 // The state register only holds its named states: `default: state_next = P_IDLE;`
-coverage_off -file "*rtl/hdr/nel_hdr_pocs.v" -lines 179
+coverage_off -file "*rtl/hdr/nel_hdr_pocs.v" -lines 181
 // The state register only holds its named states: `default: state_next = S_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_pps.v" -lines 437
 // The state register only holds its named states: `default: state_next = P_IDLE;`
