@@ -14,6 +14,9 @@ sim_run = $(SIM) $(SIM_FLAGS) -f $(2) $(3) --top $(1) --seed $(4)
 # synth_run: top, file list, constraints, output folder
 synth_run = tools/synth.sh $(1) $(2) $(3) $(4)
 
+# synth_run_full: as synth_run, at the highest effort, for the full-size design
+synth_run_full = tools/synth.sh $(1) $(2) $(3) $(4) --effort 4
+
 # synth_paths_run: top, file list, constraints, output folder, margin in ps, register patterns
 synth_paths_run = tools/synth_paths.sh $(1) $(2) $(3) $(4) $(5) $(6)
 
