@@ -54,7 +54,7 @@ synth_unit:
 	$(call synth_run,$(UNIT),$(SYNTH_FILELIST),syn/nel_synth.sdc,$(BUILD)/synth/$(UNIT))
 
 synth:
-	$(call synth_run,nel_top_large,rtl/nel_large.f,syn/nel_synth.sdc,$(BUILD)/synth/nel_top_large)
+	$(call synth_run_full,nel_top_large,rtl/nel_large.f,syn/nel_synth.sdc,$(BUILD)/synth/nel_top_large)
 
 # Synthesize one build with a margin on the paths into the bin loop's S2 registers
 PATHS_BUILD  ?= large
