@@ -268,6 +268,9 @@ module nel_stall_mon (
 
 endmodule
 
+
+// Bind only where the design has its RTL hierarchy, since a netlist keeps none of the signals
+`ifndef NEL_GATE_LEVEL
 bind nel_eng nel_stall_mon u_nel_stall_mon (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -282,3 +285,4 @@ bind nel_eng nel_stall_mon u_nel_stall_mon (
     .pu_phase    (u_ctu.u_pu.phase_reg),
     .res_phase   (u_res.phase_reg)
 );
+`endif

@@ -23,7 +23,8 @@ $(GATE_BUILD)/reset.f $(GATE_BUILD)/registers.f: $(GATE_NETLIST)
 	@{ for f in $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST); do echo $$f; done; \
 	   echo dv/gate/nel_gate_tb.sv; } >$(GATE_BUILD)/reset.f
 	@{ for f in $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST); do echo $$f; done; \
-	   echo dv/gate/nel_top_gate.sv; for f in $(TB_SOURCES); do echo $$f; done; } >$(GATE_BUILD)/registers.f
+	   echo dv/gate/nel_top_gate.sv; echo +incdir+rtl/include; echo +define+NEL_GATE_LEVEL; \
+	   for f in dv/checkers/nel_stall_mon.sv $(TB_SOURCES); do echo $$f; done; } >$(GATE_BUILD)/registers.f
 
 # Start from unknown values and check every control output through reset
 gate_reset: $(GATE_BUILD)/reset.f

@@ -250,6 +250,9 @@ module nel_startup_bin_mon (
   end
 endmodule
 
+
+// Bind only where the design has its RTL hierarchy, since a netlist keeps none of the signals
+`ifndef NEL_GATE_LEVEL
 bind nel_eng nel_startup_disp_mon u_nel_startup_disp_mon (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -274,3 +277,4 @@ bind nel_bin nel_startup_bin_mon u_nel_startup_bin_mon (
     .s2_op  (s2_op),
     .s2_fire(s2_fire)
 );
+`endif
