@@ -72,7 +72,7 @@ otherwise.
      - Each picture waited for header writes, descriptor reads and bitstream reads in turn, about 450 cycles per picture and 230 per slice segment.
      - high
      - The header path moves on after issuing its last write, a ready-picture queue waits for write responses, each engine has one pending dispatch, streams its header section in one read, and reads the next segment's record and data ahead.
-     - ``test_sched``, ``test_eng_model`` (pictures handed over while the previous one decodes), ``test_top`` test ``large``, and ``test_eng_startup``, which reports the start-up cycles per picture and per segment at 200-cycle read latency.
+     - ``test_sched``, ``test_eng_model`` (pictures handed over while the previous one decodes), ``test_top`` test ``large``, ``test_eng_startup``, which reports the start-up cycles per picture and per segment at 200-cycle read latency, and the top-level test ``startup``, which reports them at the top with and without a pending picture.
    * - 12
      - Skipped CUs at one word per field cost about 5 bytes per bin, so four engines in skip regions need about 19 bytes per cycle against 12.
      - medium
@@ -81,8 +81,8 @@ otherwise.
    * - 13
      - The S1 index logic plus a 154-entry read, and the first bypass cycle's range multiples, each approach the whole period at the slow corner.
      - medium
-     - S1 starts from registered state, and the first cycle of a bypass group after a range change decodes one bin by a single comparison while the multiples are registered.
-     - ``make synth`` on the large build and ``make gate_netlist`` on the small build, both meeting 2,222 ps by the synthesis estimate, ``make synth_paths``, which meets it with 100 ps asked on every path into the S2 registers, and ``make pnr`` on every layout unit at both corners (``doc/signoff.rst``).
+     - S1 starts from registered state and ends at the context read, with the ``rangeTabLps`` lookup in S2. S2 resolves the regular bin for all four range quarters before selecting one, and the first cycle of a bypass group after a range change decodes one bin by a single comparison while the multiples are registered.
+     - ``make synth`` on the large build and ``make gate_netlist`` on the small build, both meeting 2,222 ps with 33 ps of margin asked, ``make synth_paths``, which meets it with 100 ps asked on every path into the S2 registers, and ``make pnr`` on every layout unit at both corners (``doc/signoff.rst``).
    * - 14
      - A flipped bit desynchronizes the decoder at CTU 10 of 100, every value stays legal until CTU 60, and CTUs 10 to 59 have good CTU end records.
      - high

@@ -1075,12 +1075,11 @@ after an ``OVERRUN``. The words written after the abort must be exactly the
 records of the sub-blocks whose last bin fired before the abort cycle, and
 ``res_rec_busy`` must stay high until their last word. ``make
 test_res_wrap`` decodes 4x4 blocks with a ``coeff_abs_level_remaining``
-prefix of every length from 31 ones down to the shortest whose level
-exceeds 32768 whatever its suffix, at each Rice parameter from 0 to 4 and
-at each start offset within a group of four bypass bins from the first sign
-bin. Its suffix makes the low bits of the level a value from 1 to 8, over
-32 bits where the code is long enough. The unit must raise ``LEVEL_RANGE``
-after the block's last traced bin, with no bin decoded past it.
+whose prefix is too long for any 16-bit level, so that its level would wrap
+a 32-bit accumulator if it were decoded to the end, at each Rice parameter
+from 0 to 4 and at each start offset within a group of four bypass bins
+from the first sign bin. The unit must raise ``PREFIX_LIMIT`` right after
+the prefix bin at the limit, with no bin decoded past it.
 
 Sequencer to ``nel_ctu``
 ------------------------

@@ -17,7 +17,15 @@ Synthesis
 ``make synth`` reads ``rtl/nel_large.f`` with ``nel_top_large`` as the top
 and the ASAP7 RVT libraries of the slow corner (SS, 0.63 V, 100 C). The RAM
 macros stay black boxes and are timed by their own Liberty models. The run
-fails when the clock is missed. ``make synth_unit UNIT=name`` does the same
+fails when the clock is missed. Synthesis reads ``syn/nel_synth.sdc``, which
+takes the layout's constraints and asks for 33 ps of setup margin beyond
+their uncertainty (83 ps instead of 50 ps), because synthesis trades any
+slack that a path leaves for smaller cells. A run that meets the clock
+therefore leaves every path at least 33 ps to spare at 450 MHz by the
+estimate, and its reported slack comes on top of that. ``make synth`` runs
+synthesis at its highest effort. At the default effort the estimate of the
+large build moved by over 200 ps between revisions that differed only in
+logic far from the latest path. ``make synth_unit UNIT=name`` does the same
 for one unit at its default (large build) sizes, and ``make synth_units``
 runs every unit in turn. Results go to ``build/synth/TOP/``: the netlist,
 ``stat.txt`` with cells and area, and ``summary.txt`` with the slack
@@ -111,9 +119,9 @@ is the quick way to the small build's slack estimate
 Results
 =======
 
-The synthesis figures of the full design and of the bin loop were measured
-on the RTL of revision ``1b71c41``. Each layout row and the gate-level
-section name the revision that they were measured on. Slack is in ps
+Every figure below holds for the RTL of revision ``18d1599``. The synthesis
+and gate-level figures were measured on it, and each layout row names the
+revision of its run, at which the unit's RTL was the same. Slack is in ps
 and area in um2. Cells are standard cells, with fill and tap cells left out
 of the layout counts. The layout area includes the macros, which take 817.2
 of the 2,062.6 um2 of ``nel_csr``.
@@ -128,30 +136,29 @@ Full design
      - top
      - cells
      - area
-     - slack (estimate)
+     - slack beyond the 33 ps asked
+     - slack at 450 MHz
    * - ``make synth``
      - ``nel_top_large``
-     - 495,693
-     - 114,459.5
-     - 117
+     - 488,080
+     - 115,158.7
+     - 12
+     - 45
    * - ``make gate_netlist``
      - ``nel_top_small``
-     - 184,867
-     - 70,287.8
-     - 5
+     - 190,896
+     - 70,969.9
+     - 20
+     - 53
 
-Both builds meet the clock by the synthesis estimate. The large build meets
-the target of 33 ps to spare, and its latest path runs in the sequencer's
-raster counters (``u_raster.row_reg`` to ``u_raster.size_reg``) of engine 2.
-The small build falls short of the target, and its latest path runs from the
-range register of the arithmetic decoder (``u_ade.range_reg``) through the
-regular decode to the context store (``u_ctx.ctx_reg``). The target is 33 ps
-to spare, because the estimate of either build moves by some tens of ps when
-any RTL changes: synthesis then draws its cells anew, which moves a result
-by some 2% of the period either way. The margin of the bin loop itself is
-measured apart (below), because synthesis sizes every path that is not the
-latest until it has little to spare, so the latest path of one run can be
-any of many that end close to zero.
+Both builds meet 450 MHz with more than the 33 ps to spare that is asked of
+them. The latest path of the large build runs in the header path, from the
+slice header tail's ``col_l0_reg`` to the enable of a PPS store macro, and
+that of the small build inside the residual bypass decoder, from the suffix
+row choice (``u_suffix.pick_reg``) to the one-hot Rice parameter
+(``rice_hot_reg``). The estimate of either build still moves by some tens of
+ps when any RTL changes, because synthesis draws its cells anew. The margin
+of the bin loop itself is measured apart (below).
 
 Bin loop
 --------
@@ -162,8 +169,7 @@ or from the arithmetic decoder's range and offset through the decision (S2),
 to the candidate select and the S2 registers of ``nel_bin`` (``s2_op_reg``,
 ``s2_ctx_reg``, ``s2_n_reg`` and ``s2_state_reg``), and from the decoder into
 the context store. Its target is 100 ps to spare on every
-path into the S2 registers in the large build, and 33 ps on every bin-loop
-path in the small build.
+path into the S2 registers in the large build.
 
 Synthesis sizes each path that is not the latest until it has little to
 spare, so the slack of ``make synth`` does not give a margin of the bin loop.
@@ -185,29 +191,21 @@ engine, and the default margin is 100 ps.
    * - ``make synth_paths``
      - S2 registers of the large build (88)
      - 100
-     - 490,196
-     - 114,106.8
-     - 1
+     - 503,961
+     - 116,051.3
+     - 38
    * - ``make synth_paths PATHS_MARGIN=400``
      - S2 registers of the large build (88)
      - 400
-     - 491,234
-     - 114,203.2
-     - 68
-   * - ``make synth_paths PATHS_BUILD=small PATHS_MARGIN=33 PATHS_GROUP="'*u_bin.s2_*' '*u_bin.u_ctx.ctx_reg*' '*u_bin.u_ade.range_reg*' '*u_bin.u_ade.offset_reg*'"``
-     - S2 registers, context store, range and offset of the small build (1,118)
-     - 33
-     - 184,415
-     - 70,245.1
-     - 43
+     - 503,911
+     - 116,079.6
+     - 55
 
-Every run meets the clock. Every path into the S2 registers of the large
-build therefore has at least 100 ps to spare, and every bin-loop path of the
-small build at least 33 ps. The latest paths of the first and third runs lie
-outside the bin loop, in the sequencer's raster counters. With 400 ps asked,
-the four latest register paths of the large build all end in the S2 state
-register, and their slack at the 2,222 ps period is the slack of that run
-plus the 400 ps asked. The three worst are:
+Both runs meet the clock, so every path into the S2 registers of the large
+build has at least 100 ps to spare. With 400 ps asked, the latest paths of
+the large build all end in the S2 state register, and their slack at the
+2,222 ps period is the slack of that run plus the 400 ps asked. The three
+worst are:
 
 .. list-table::
    :header-rows: 1
@@ -217,38 +215,39 @@ plus the 400 ps asked. The three worst are:
      - end
      - slack with 400 ps asked
      - slack at 2,222 ps
-   * - 1
+   * - 2
      - ``u_ctu.log2_ctb_reg[0]``
-     - ``u_bin.s2_state_reg[6]``
-     - 67.7
-     - 467.7
-   * - 3
-     - ``u_res.scan_reg[1]``
      - ``u_bin.s2_state_reg[0]``
-     - 67.8
-     - 467.8
+     - 55.5
+     - 455.5
    * - 1
-     - ``u_res.scan_reg[1]``
-     - ``u_bin.s2_state_reg[1]``
-     - 73.9
-     - 473.9
+     - ``u_ctu.u_walk.y_reg[1]``
+     - ``u_bin.s2_state_reg[5]``
+     - 56.4
+     - 456.4
+   * - 0
+     - ``u_res.u_sig.lx_reg[0]``
+     - ``u_bin.s2_state_reg[2]``
+     - 56.5
+     - 456.5
 
 These figures come from ``make synth_paths PATHS_MARGIN=400``, in which
 synthesis builds the bin loop for the margin asked, so they tell how much
 the loop can give, not how much a netlist built for 2,222 ps keeps. All
 three start in an owner's registers and run through the candidate's context
-index and the context read (S1). In the third run the latest bin-loop path
-runs from ``u_walk.y_reg`` to ``s2_state_reg`` with 46.8 ps to spare beside
-the 33 ps asked.
+index and the context read (S1). The paths from the arithmetic decoder's
+range register through the regular decision, which S2 starts, into the
+owners' registers end outside this group, and they are held to the 33 ps of
+``make synth``.
 
 Layout units
 ------------
 
 Each row comes from ``make pnr_UNIT``, the target that ``make pnr`` runs for
-each unit, and every unit passes. The files of each unit, with the RAM
-wrappers and include files it reads, are the same at the revision of its row
-as at ``1b71c41``, the revision of the ``nel_bin`` and ``nel_eng`` rows, so
-the table holds for the RTL of ``1b71c41``.
+each unit, and every unit passes. The seven units whose RTL changed for this
+revision were laid out again on it. ``nel_csr``, ``nel_sched`` and ``nel_nal``
+keep the rows of the revisions named, at which every file they read was the
+same as it is now.
 
 .. list-table::
    :header-rows: 1
@@ -280,27 +279,27 @@ the table holds for the RTL of ``1b71c41``.
      - equivalent, x as don't-care
      - passed
    * - ``nel_fetch``
-     - ``e84eefa``
-     - 20,215
+     - ``18d1599``
+     - 25,842
      - 4
-     - 3,329.3
-     - 525.5
-     - 49.9
-     - 1064.0
-     - 11.6
+     - 4,126.2
+     - 419.2
+     - 50.7
+     - 1043.7
+     - 14.0
      - 0
      - 0
      - equivalent, x as don't-care
      - passed
    * - ``nel_bin``
-     - ``1b71c41``
-     - 17,275
+     - ``18d1599``
+     - 19,883
      - 0
-     - 2,479.6
-     - 204.8
-     - 54.3
-     - 803.9
-     - 12.8
+     - 2,613.2
+     - 231.6
+     - 54.4
+     - 660.7
+     - 13.8
      - 0
      - 0
      - equivalent, x as don't-care
@@ -332,66 +331,66 @@ the table holds for the RTL of ``1b71c41``.
      - equivalent, x as don't-care
      - passed
    * - ``nel_res``
-     - ``e8fb121``
-     - 17,535
+     - ``18d1599``
+     - 17,402
      - 0
-     - 1,999.1
-     - 176.1
-     - 48.1
-     - 534.1
-     - 10.4
+     - 1,958.2
+     - 198.1
+     - 43.6
+     - 540.3
+     - 8.5
      - 0
      - 0
      - equivalent, x as don't-care
      - passed
    * - ``nel_ctu``
-     - ``e8fb121``
-     - 23,906
+     - ``18d1599``
+     - 24,475
      - 0
-     - 2,961.4
-     - 126.1
-     - 54.8
-     - 517.0
-     - 14.0
+     - 3,009.2
+     - 127.1
+     - 53.9
+     - 517.5
+     - 13.6
      - 0
      - 0
      - equivalent, x as don't-care
      - passed
    * - ``nel_hdr``
-     - ``f125eb9``
-     - 57,650
+     - ``18d1599``
+     - 60,820
      - 33
-     - 51,289.6
-     - 164.3
-     - 52.3
-     - 563.0
-     - 7.8
+     - 51,634.4
+     - 203.1
+     - 51.3
+     - 544.7
+     - 13.9
      - 0
      - 0
      - equivalent, x as don't-care
      - passed
    * - ``nel_out``
-     - ``e84eefa``
-     - 48,131
+     - ``18d1599``
+     - 48,850
      - 0
-     - 6,633.5
-     - 221.4
-     - 52.8
-     - 834.3
-     - 13.3
+     - 6,641.5
+     - 276.1
+     - 43.6
+     - 835.5
+     - 10.1
      - 0
      - 0
      - equivalent, x free
      - passed
    * - ``nel_eng``
-     - ``1b71c41``
-     - 88,333
+     - ``18d1599``
+     - 87,999
      - 2
-     - 11,690.2
-     - 198.5
+     - 11,752.1
+     - 215.5
      - 48.1
-     - 654.3
-     - 11.1
+     - 694.2
+     - 10.2
      - 0
      - 0
      - equivalent, x as don't-care
@@ -400,9 +399,8 @@ the table holds for the RTL of ``1b71c41``.
 Gate level
 ----------
 
-The gate-level figures come from the RTL of revision ``1b71c41``. The small
-build's netlist holds 184,867 cells (42,186 registers, area 70,287.8) and
-meets the clock by 5 ps by the synthesis estimate.
+The small build's netlist holds 190,896 cells (43,218 registers, area
+70,969.9) and meets the clock with 20 ps to spare beyond the 33 ps asked.
 
 .. list-table::
    :header-rows: 1
@@ -418,7 +416,7 @@ meets the clock by 5 ps by the synthesis estimate.
      - 39 passed, 0 failed
    * - ``make gate_natural``
      - top-level test ``natural`` on the set ``gate``, 760 record words compared with the model
-     - 13569 passed, 0 failed
+     - 13564 passed, 0 failed
 
 Not run
 =======
