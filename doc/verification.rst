@@ -310,7 +310,9 @@ Results
 -------
 
 The last run of ``make coverage`` was part of a ``make ci`` run at revision
-``f5b42a8`` on eight cores, and took 9 minutes with the default settings.
+``18d1599`` on eight cores, and took 22 minutes with the default settings,
+most of them in the residual unit's group (``test_res`` alone took 945 s in
+Verilator).
 Every test passed in Verilator, every cover point of the test plan was hit,
 and both figures are above the 90% goal, so the target passed.
 
@@ -321,8 +323,8 @@ and both figures are above the 90% goal, so the target passed.
      - lines
      - branches
    * - ``rtl/``
-     - 98.56% (5747/5831)
-     - 93.80% (2767/2950)
+     - 98.44% (5809/5901)
+     - 93.83% (2798/2982)
 
 292 of the 292 cover points were hit, including the stream cover points of
 the random top-level tests. In the header path the missed branches are
