@@ -8,27 +8,16 @@ sdc=$3
 out=$4
 shift 4
 
-lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
-macros="fakeram_256x128 fakeram_256x64 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64"
-
-# Read the standard cells first, since the first library sets the time unit
-libs=()
-for kind in AO INVBUF OA SIMPLE SEQ; do
-  lib=$(ls "$lib_dir"/asap7sc7p5t_${kind}_RVT_SS_nldm_2*.lib* 2>/dev/null | head -n 1)
-  if [ -z "$lib" ]; then
-    echo "synth: missing ASAP7 library $kind in $lib_dir" >&2
-    exit 1
-  fi
-  libs+=(--lib "$lib")
-done
+source "$(dirname "$0")/synth_libs.sh"
+synth_find_libs synth
 
 # Keep the RAM macros as black boxes with their own timing
-for macro in $macros; do
-  if [ ! -f "$lib_dir/$macro.lib" ]; then
-    echo "synth: missing macro library $macro.lib in $lib_dir" >&2
-    exit 1
-  fi
-  libs+=(--lib "$lib_dir/$macro.lib" --blackbox "$macro")
+libs=()
+for lib in "${synth_liberty[@]}"; do
+  libs+=(--lib "$lib")
+done
+for macro in $synth_macros; do
+  libs+=(--blackbox "$macro")
 done
 
 mkdir -p "$out"

@@ -13,6 +13,10 @@ if [ $# -eq 0 ]; then
   exit 1
 fi
 
+source "$(dirname "$0")/synth_libs.sh"
+synth_find_libs synth_paths
+synth_export_libs
+
 mkdir -p "$out"
 rm -f "$out/summary.txt" "$out/estimate.txt" "$out/ends.txt" "$out/paths.txt"
 echo "synth_paths: $top from $filelist, margin $margin ps on $*"

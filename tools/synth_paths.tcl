@@ -8,29 +8,9 @@ if {[llength $argv] < 6} {
 lassign $argv top filelist sdc out margin
 set patterns [lrange $argv 5 end]
 
-set flow_home /opt/orfs/flow
-if {[info exists env(FLOW_HOME)]} {
-  set flow_home $env(FLOW_HOME)
-}
-set lib_dir $flow_home/platforms/asap7/lib/NLDM
-set macros {fakeram_256x128 fakeram_256x64 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64}
+source [file join [file dirname [info script]] synth_libs.tcl]
 
-# Read the standard cells first, since the first library sets the time unit
-foreach kind {AO INVBUF OA SIMPLE SEQ} {
-  set found [lsort [glob -nocomplain $lib_dir/asap7sc7p5t_${kind}_RVT_SS_nldm_2*.lib*]]
-  if {[llength $found] == 0} {
-    puts stderr "synth_paths: missing ASAP7 library $kind in $lib_dir"
-    exit 1
-  }
-  read_liberty [lindex $found 0]
-}
-foreach macro $macros {
-  if {![file exists $lib_dir/$macro.lib]} {
-    puts stderr "synth_paths: missing macro library $macro.lib in $lib_dir"
-    exit 1
-  }
-  read_liberty $lib_dir/$macro.lib
-}
+set macros [synth_read_libs synth_paths]
 
 # Take the sources and include folders from the file list
 set sources {}
