@@ -1,14 +1,21 @@
-# Synthesis at the ASAP7 slow corner with a margin on the paths into a register group
-# usage: gatesyn tools/synth_paths.tcl TOP FILELIST SDC OUTDIR MARGIN PATTERN..
-
-if {[llength $argv] < 6} {
-  puts stderr "synth_paths: usage: TOP FILELIST SDC OUTDIR MARGIN PATTERN.."
-  exit 1
-}
-lassign $argv top filelist sdc out margin
-set patterns [lrange $argv 5 end]
+# Synthesis at the ASAP7 slow corner with margins on two register groups
+# usage: gatesyn tools/synth_paths.tcl TOP FILELIST SDC OUTDIR MARGIN 'GROUP..' FROM_MARGIN 'FROM..' 'INSIDE..'
+#
+# The first group is named by patterns, and the margin holds on every path into it.
+# The second group is every register inside the INSIDE patterns that the FROM registers
+# reach in one cycle, and its margin holds on the paths from the FROM registers.
 
 source [file join [file dirname [info script]] synth_libs.tcl]
+
+if {[llength $argv] != 9} {
+  puts stderr "synth_paths: usage: TOP FILELIST SDC OUTDIR MARGIN 'GROUP..' FROM_MARGIN 'FROM..' 'INSIDE..'"
+  exit 1
+}
+lassign $argv top filelist sdc out margin group from_margin from inside
+if {[llength $group] == 0 || [llength $from] == 0 || [llength $inside] == 0} {
+  puts stderr "synth_paths: a register pattern list is empty"
+  exit 1
+}
 
 set macros [synth_read_libs synth_paths]
 
@@ -44,32 +51,58 @@ set_thread_count $threads
 set_design_rules -same_polarity
 read_sdc $sdc
 
-# Ask for the margin on every path into the group
-set ends {}
-foreach pattern $patterns {
-  set cells [get_cells -quiet $pattern]
-  if {[llength $cells] == 0} {
-    puts stderr "synth_paths: no register fits $pattern"
-    exit 1
-  }
-  lappend ends {*}$cells
-}
-puts "synth_paths: $top from $filelist, [llength $ends] registers in the group, margin $margin ps"
+# Ask for the margin on every path into the first group
+set ends [synth_registers synth_paths $group]
+puts "synth_paths: $top from $filelist, [llength $ends] registers in the first group, margin $margin ps"
 set_path_margin $margin -to $ends
+
+# Find the second group in the text and ask for its margin on the paths from the decoder
+set starts [synth_registers synth_paths $from]
+set reached [synth_reached $starts $inside]
+if {[llength $reached] == 0} {
+  puts stderr "synth_paths: the decoder's registers reach no register of $inside"
+  exit 1
+}
+file mkdir $out
+synth_write_group $out/decided_text.txt $reached
+puts "synth_paths: [llength $starts] decoder registers reach [llength $reached] registers of $inside, margin $from_margin ps"
+set_path_margin $from_margin -from $starts -to $reached
 synthesize
 
-# Keep the paths behind the estimate and the ideal timing of the group
-file mkdir $out
+# Keep the paths behind the estimate
 report_results > $out/results.txt
 report_estimate -path_count 4 > $out/estimate.txt
+
+# Time the first group as it was found before synthesis
 set ends {}
-foreach pattern $patterns {
+foreach pattern $group {
   lappend ends {*}[get_cells -quiet $pattern]
 }
 if {[llength $ends] == 0} {
-  puts stderr "synth_paths: no register of the group is left after synthesis"
+  puts stderr "synth_paths: no register of the first group is left after synthesis"
   exit 1
 }
 report_checks -to $ends -path_count 20 -format end -digits 1 > $out/ends.txt
 report_checks -to $ends -path_count 3 -digits 1 > $out/paths.txt
-puts "synth_paths: estimate in $out/estimate.txt, group ends in $out/ends.txt"
+
+# Find the second group again in the netlist and time its paths from the decoder
+set starts {}
+foreach pattern $from {
+  lappend starts {*}[get_cells -quiet $pattern]
+}
+if {[llength $starts] == 0} {
+  puts stderr "synth_paths: no decoder register is left after synthesis"
+  exit 1
+}
+set reached [synth_reached $starts $inside]
+if {[llength $reached] == 0} {
+  puts stderr "synth_paths: the decoder's registers reach no register of $inside after synthesis"
+  exit 1
+}
+synth_write_group $out/decided.txt $reached
+report_checks -from $starts -to $reached -path_count 20 -format end -digits 1 > $out/decided_ends.txt
+report_checks -from $starts -to $reached -path_count 3 -digits 1 > $out/decided_paths.txt
+
+# List the three worst paths from the decoder's registers to any end
+synth_write_starts synth_paths $out/decoder_paths.txt $out/decoder.txt $starts 3
+puts "synth_paths: estimate in $out/estimate.txt, group ends in $out/ends.txt and $out/decided_ends.txt"

@@ -14,11 +14,13 @@ sim_run = $(SIM) $(SIM_FLAGS) -f $(2) $(3) --top $(1) --seed $(4)
 # synth_run: top, file list, constraints, output folder
 synth_run = tools/synth.sh $(1) $(2) $(3) $(4)
 
-# synth_run_full: as synth_run, at the highest effort, for the full-size design
-synth_run_full = tools/synth.sh $(1) $(2) $(3) $(4) --effort 4
+# synth_run_full: as synth_run, at the highest effort, for the full-size design, with the
+# worst paths from the registers of the fifth argument
+synth_run_full = tools/synth.sh --from "$(5)" $(1) $(2) $(3) $(4) --effort 4
 
-# synth_paths_run: top, file list, constraints, output folder, margin in ps, register patterns
-synth_paths_run = tools/synth_paths.sh $(1) $(2) $(3) $(4) $(5) $(6)
+# synth_paths_run: top, file list, constraints, output folder, margin in ps, register
+# patterns of the first group, margin in ps, start registers and where they reach
+synth_paths_run = tools/synth_paths.sh $(1) $(2) $(3) $(4) $(5) "$(6)" $(7) "$(8)" "$(9)"
 
 # pnr_run: unit, file list, output folder (synthesis, layout, corners, equivalence)
 pnr_run = tools/pnr.sh $(1) $(2) $(3)
