@@ -53,15 +53,23 @@ SYNTH_UNITS    ?= nel_bin nel_ctu nel_res nel_eng nel_hdr nel_fetch nel_out nel_
 synth_unit:
 	$(call synth_run,$(UNIT),$(SYNTH_FILELIST),syn/nel_synth.sdc,$(BUILD)/synth/$(UNIT))
 
-synth:
-	$(call synth_run_full,nel_top_large,rtl/nel_large.f,syn/nel_synth.sdc,$(BUILD)/synth/nel_top_large)
+# Registers of the S2 decision: the decoder's range, offset and multiples, the byte
+# feed's bit offset and window, and the S2 context state
+DECODER_REGS ?= *u_bin.u_ade.range_reg* *u_bin.u_ade.offset_reg* *u_bin.u_ade.mult* \
+  *u_bin.u_feed.off_reg* *u_bin.u_feed.buf_reg* *u_bin.s2_state_reg*
 
-# Synthesize one build with a margin on the paths into the bin loop's S2 registers
-PATHS_BUILD  ?= large
-PATHS_MARGIN ?= 100
-PATHS_GROUP  ?= '*u_bin.s2_*'
+synth:
+	$(call synth_run_full,nel_top_large,rtl/nel_large.f,syn/nel_synth.sdc,$(BUILD)/synth/nel_top_large,$(DECODER_REGS))
+
+# Synthesize one build with a margin on the paths into the bin loop's S2 registers and
+# on the paths from the decoder into every owner register that they reach in one cycle
+PATHS_BUILD          ?= large
+PATHS_MARGIN         ?= 100
+PATHS_GROUP          ?= *u_bin.s2_*
+PATHS_DECIDED_MARGIN ?= 100
+PATHS_DECIDED_IN     ?= *u_ctu.* *u_res.*
 synth_paths:
-	$(call synth_paths_run,nel_top_$(PATHS_BUILD),rtl/nel_$(PATHS_BUILD).f,syn/nel.sdc,$(BUILD)/synth_paths/$(PATHS_BUILD),$(PATHS_MARGIN),$(PATHS_GROUP))
+	$(call synth_paths_run,nel_top_$(PATHS_BUILD),rtl/nel_$(PATHS_BUILD).f,syn/nel.sdc,$(BUILD)/synth_paths/$(PATHS_BUILD),$(PATHS_MARGIN),$(PATHS_GROUP),$(PATHS_DECIDED_MARGIN),$(DECODER_REGS),$(PATHS_DECIDED_IN))
 
 # Synthesize every unit of the large build and list the figures
 synth_units:
