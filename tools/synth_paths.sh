@@ -30,7 +30,7 @@ for report in summary.txt $reports; do
 done
 echo "synth_paths: $top from $filelist"
 echo "synth_paths: margin $margin ps into $group"
-echo "synth_paths: margin $from_margin ps from $from into what it reaches of $inside"
+echo "synth_paths: margin $from_margin ps from $from into the registers of $inside"
 SYNTH_THREADS=${SYNTH_THREADS:-$(nproc)} gatesyn "$tools/synth_paths.tcl" \
   "$top" "$filelist" "$sdc" "$out" "$margin" "$group" "$from_margin" "$from" "$inside" \
   >"$out/synth.log" 2>&1 || {
@@ -61,7 +61,7 @@ if [ -z "$summary" ]; then
   exit 1
 fi
 first=$(grep -E '^synth_paths: .* registers in the first group' "$out/synth.log" || true)
-second=$(grep -E '^synth_paths: .* decoder registers reach' "$out/synth.log" || true)
+second=$(grep -E '^synth_paths: .* decoder registers, margin' "$out/synth.log" || true)
 if [ -z "$first" ] || [ -z "$second" ]; then
   echo "synth_paths: no group count in $out/synth.log" >&2
   exit 1

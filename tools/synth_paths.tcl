@@ -3,7 +3,9 @@
 #
 # The first group is named by patterns, and the margin holds on every path into it.
 # The second group is every register inside the INSIDE patterns that the FROM registers
-# reach in one cycle, and its margin holds on the paths from the FROM registers.
+# reach in one cycle, and its margin holds on the paths from the FROM registers. The
+# margin names every register of INSIDE, since the search of the text misses registers
+# that an array write port loads, and the group is listed from the netlist.
 
 source [file join [file dirname [info script]] synth_libs.tcl]
 
@@ -56,8 +58,22 @@ set ends [synth_registers synth_paths $group]
 puts "synth_paths: $top from $filelist, [llength $ends] registers in the first group, margin $margin ps"
 set_path_margin $margin -to $ends
 
-# Find the second group in the text and ask for its margin on the paths from the decoder
+# Ask for the second margin on every path from the decoder into the owners' registers,
+# which covers the group whatever the search below finds in the text
 set starts [synth_registers synth_paths $from]
+set owners {}
+foreach cell [synth_registers synth_paths $inside] {
+  if {![get_property $cell is_hierarchical] && ![get_property $cell is_macro]} {
+    lappend owners $cell
+  }
+}
+if {[llength $owners] == 0} {
+  puts stderr "synth_paths: no register fits $inside"
+  exit 1
+}
+set_path_margin $from_margin -from $starts -to $owners
+
+# Find the second group in the text
 set reached [synth_reached $starts $inside]
 if {[llength $reached] == 0} {
   puts stderr "synth_paths: the decoder's registers reach no register of $inside"
@@ -65,8 +81,7 @@ if {[llength $reached] == 0} {
 }
 file mkdir $out
 synth_write_group $out/decided_text.txt $reached
-puts "synth_paths: [llength $starts] decoder registers reach [llength $reached] registers of $inside, margin $from_margin ps"
-set_path_margin $from_margin -from $starts -to $reached
+puts "synth_paths: [llength $starts] decoder registers, margin $from_margin ps on their paths into the [llength $owners] registers of $inside, of which the text shows [llength $reached] reached"
 synthesize
 
 # Keep the paths behind the estimate
