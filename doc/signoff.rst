@@ -29,7 +29,8 @@ logic far from the latest path. ``make synth_unit UNIT=name`` does the same
 for one unit at its default (large build) sizes, and ``make synth_units``
 runs every unit in turn. Results go to ``build/synth/TOP/``: the netlist,
 ``stat.txt`` with cells and area, and ``summary.txt`` with the slack
-estimate and the latest path. The slack is an estimate of the layout made
+estimate and the latest path. The summary of ``make synth`` also lists the
+three worst paths that start at the decoder's registers (see Bin loop). The slack is an estimate of the layout made
 by synthesis (wires, clock tree and port buffers), not a routed figure.
 
 Layout
@@ -175,16 +176,87 @@ registers through the candidate's context index and the context read (S1),
 or from the arithmetic decoder's range and offset through the decision (S2),
 to the candidate select and the S2 registers of ``nel_bin`` (``s2_op_reg``,
 ``s2_ctx_reg``, ``s2_n_reg`` and ``s2_state_reg``), and from the decoder into
-the context store. Its target is 100 ps to spare on every
-path into the S2 registers in the large build.
+the context store. The decided bin (the regular decision and the bypass
+bits) also reaches registers of the owners, ``nel_ctu`` and ``nel_res``, in
+its own cycle. In the large build, every path into the S2 registers and every
+path from the decoder's registers into an owner register must have 100 ps to
+spare.
 
 Synthesis sizes each path that is not the latest until it has little to
 spare, so the slack of ``make synth`` does not give a margin of the bin loop.
-``make synth_paths`` asks synthesis for a margin (``PATHS_MARGIN``) on every
-path into a register group (``PATHS_GROUP``) and fails when the clock is then
-missed. When it passes, every path into the group has at least the margin to
-spare by the estimate. The default group is the S2 registers of every
-engine, and the default margin is 100 ps.
+``make synth_paths`` asks synthesis for a margin on the paths of two register
+groups and fails when the clock is then missed. When it passes, every path
+of both groups has at least its margin to spare by the estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - registers
+     - paths with the margin
+     - variables (default)
+   * - S2 registers
+     - the registers that ``PATHS_GROUP`` names (``*u_bin.s2_*``)
+     - every path into them
+     - ``PATHS_GROUP``, ``PATHS_MARGIN`` (100 ps)
+   * - decided bin
+     - every register of ``PATHS_DECIDED_IN`` (``*u_ctu.* *u_res.*``) that
+       the decoder's registers (``DECODER_REGS``) reach in one cycle
+     - every path from the decoder's registers into them
+     - ``DECODER_REGS``, ``PATHS_DECIDED_IN``, ``PATHS_DECIDED_MARGIN``
+       (100 ps)
+
+The decoder's registers are the registers that the decision reads in S2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - unit
+     - contents
+   * - ``u_ade.range_reg``, ``u_ade.offset_reg``
+     - ``nel_ade``
+     - range and offset
+   * - ``u_ade.mult_reg``, ``u_ade.mult_ok_reg``
+     - ``nel_ade``
+     - multiples of the range for the bypass bins
+   * - ``u_feed.off_reg``, ``u_feed.buf_reg``
+     - ``nel_feed``
+     - bit offset and the bytes of the window
+   * - ``s2_state_reg``
+     - ``nel_bin``
+     - context state, whose LPS range and MPS value the regular decision reads
+
+The second group is not a list of names, so it cannot lose a register
+unnoticed. Synthesis finds it in the netlist as every owner register that the
+outputs of the decoder's registers reach through logic alone. It follows the
+RTL: storage that takes the bin a cycle later leaves the group, and new
+storage that the bin reaches joins it. The margin is asked on every path from
+the decoder's registers to any owner register, so it holds whichever
+registers those paths end in. It does not hold on the owners' other paths
+into the same registers, which are not part of the bin loop. The run fails
+when a pattern of ``PATHS_GROUP``, ``DECODER_REGS`` or ``PATHS_DECIDED_IN``
+fits no register, when the group is empty and when a report is missing.
+``summary.txt`` in ``build/synth_paths/large/`` gives the size of both groups,
+``decided.txt`` lists the second group in bits by register (the engines
+counted together), and ``decided_ends.txt`` holds its worst ends.
+
+Both margins are asked in one run. The netlist must keep both at once, which
+two runs, each with one margin, would not show. A run of the large build
+takes about 5 minutes with ``SYNTH_THREADS=3``.
+
+The summaries of ``make synth`` and ``make synth_paths`` end with the three
+worst paths that start at the decoder's registers, whatever register or port
+they end in, each with its start, end and slack. Synthesis gives a slack by
+path only with ideal clocks, wires by fan-out alone and no repair of large
+fan-outs, and with the margins asked, so the slack of these lines lies far
+below the estimate. The lines tell which paths from the decoder are the
+deepest, not how much they keep. ``make synth`` times its written netlist
+again for them.
+
+The figures below are the current ones, measured on the RTL of revision
+``475b051``, in which the decided bin still drives storage that the next
+candidates do not read.
 
 .. list-table::
    :header-rows: 1
@@ -196,25 +268,117 @@ engine, and the default margin is 100 ps.
      - area
      - slack (estimate)
    * - ``make synth_paths``
-     - S2 registers of the large build (88)
-     - 100
-     - 507,468
-     - 116,507.0
-     - 11
-   * - ``make synth_paths PATHS_MARGIN=400``
+     - S2 registers of the large build (88) and the decided-bin group
+       (22,368 bits)
+     - 100 and 100
+     - 514,665
+     - 117,159.5
+     - 93
+   * - ``make synth_paths PATHS_MARGIN=400``, S2 registers alone
      - S2 registers of the large build (88)
      - 400
      - 503,911
      - 116,079.6
      - 55
 
-Both runs meet the clock, so every path into the S2 registers of the large
-build has at least 100 ps to spare. The run with 400 ps asked and the three
-paths below come from the RTL of release 1.0 (``18d1599``) and were not
-repeated on this revision. With 400 ps asked, the latest paths of
-the large build all end in the S2 state register, and their slack at the
+The first run meets the clock with 93 ps beyond both margins, so every path
+into the S2 registers, and every path from the decoder's registers into an
+owner register, has at least 100 ps to spare at 450 MHz by the estimate. Its
+latest path runs from the transform tree's ``t_log2_reg`` through the
+candidate's context index to ``s2_state_reg``. The second row comes from
+release 1.0 (``18d1599``), when ``make synth_paths`` asked for the S2 margin
+alone, and was not repeated.
+
+The decided-bin group of the first run holds 221 registers and 5,592 bits of
+each engine. The line buffer of the coding tree (``u_nbr.u_line``, 3,072
+bits in flip-flops) is over half of it. The fire of S2, which enables most of
+these registers, depends on the decision of a terminate bin and, near the end
+of the slice data, on the shift of a regular bin, so the group reaches well
+beyond the storage that takes the bin itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - registers
+     - bits per engine
+   * - ``u_ctu.u_ctl``
+     - 24
+     - 51
+   * - ``u_ctu.u_intra``
+     - 16
+     - 130
+   * - ``u_ctu.u_intra.u_ipm``
+     - 6
+     - 244
+   * - ``u_ctu.u_nbr``
+     - 5
+     - 72
+   * - ``u_ctu.u_nbr.u_line``
+     - 2
+     - 3,096
+   * - ``u_ctu.u_pu``
+     - 21
+     - 471
+   * - ``u_ctu.u_rec``
+     - 4
+     - 531
+   * - ``u_ctu.u_sao``
+     - 15
+     - 121
+   * - ``u_ctu.u_tt``
+     - 28
+     - 92
+   * - ``u_ctu.u_walk``
+     - 11
+     - 121
+   * - ``u_res``
+     - 13
+     - 38
+   * - ``u_res.u_byp``
+     - 11
+     - 54
+   * - ``u_res.u_byp.u_level``
+     - 22
+     - 83
+   * - ``u_res.u_byp.u_suffix``
+     - 3
+     - 84
+   * - ``u_res.u_rec``
+     - 13
+     - 170
+   * - ``u_res.u_sig``
+     - 27
+     - 234
+
+The three worst paths from the decoder's registers in the first run all end
+in the bypass decoding of the residual coding. The summary of ``make synth``
+did not yet list these paths when its figures above were measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - engine
+     - start
+     - end
+     - slack by path (ideal clocks, no repair)
+   * - 2
+     - ``u_ade.offset_reg[5]``
+     - ``u_res.u_byp.rice_hot_reg[2]``
+     - -1051.8
+   * - 2
+     - ``u_ade.offset_reg[5]``
+     - ``u_res.u_byp.rice_hot_reg[3]``
+     - -1050.6
+   * - 2
+     - ``u_ade.offset_reg[1]``
+     - ``u_res.u_byp.u_suffix.length_at[3][3]``
+     - -1028.3
+
+With 400 ps asked of the S2 registers at release 1.0, the latest paths of
+the large build all ended in the S2 state register, and their slack at the
 2,222 ps period is the slack of that run plus the 400 ps asked. The three
-worst are:
+worst were:
 
 .. list-table::
    :header-rows: 1
@@ -244,10 +408,7 @@ These figures come from ``make synth_paths PATHS_MARGIN=400``, in which
 synthesis builds the bin loop for the margin asked, so they tell how much
 the loop can give, not how much a netlist built for 2,222 ps keeps. All
 three start in an owner's registers and run through the candidate's context
-index and the context read (S1). The paths from the arithmetic decoder's
-range register through the regular decision, which S2 starts, into the
-owners' registers end outside this group, and they are held to the 33 ps of
-``make synth``.
+index and the context read (S1).
 
 Layout units
 ------------
