@@ -30,8 +30,9 @@ for one unit at its default (large build) sizes, and ``make synth_units``
 runs every unit in turn. Results go to ``build/synth/TOP/``: the netlist,
 ``stat.txt`` with cells and area, and ``summary.txt`` with the slack
 estimate and the latest path. The summary of ``make synth`` also lists the
-three worst paths that start at the decoder's registers (see Bin loop). The slack is an estimate of the layout made
-by synthesis (wires, clock tree and port buffers), not a routed figure.
+three worst paths that start at the decoder's registers (see Bin loop). The
+slack is an estimate of the layout made by synthesis (wires, clock tree and
+port buffers), not a routed figure.
 
 Layout
 ======
@@ -255,7 +256,7 @@ deepest, not how much they keep. ``make synth`` times its written netlist
 again for them.
 
 The figures below are the current ones, measured on the RTL of revision
-``475b051``, in which the decided bin still drives storage that the next
+``669e0d3``, in which the decided bin still drives storage that the next
 candidates do not read.
 
 .. list-table::
