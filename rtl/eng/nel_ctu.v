@@ -189,11 +189,8 @@ module nel_ctu #(
   wire [5:0] q_z_reg;
   wire [2:0] q_log2_reg;
   wire [2:0] cu_x8_reg;
-  wire [2:0] cu_x8_next;
   wire [2:0] cu_y8_reg;
-  wire [2:0] cu_y8_next;
   wire [2:0] cu_log2_reg;
-  wire [2:0] cu_log2_next;
   wire cu_tqb_reg;
   wire cu_nxn_reg;
   wire cu_intra_reg;
@@ -286,10 +283,10 @@ module nel_ctu #(
       .lb_latch     (lb_latch),
       .lb_write     (lb_write),
       .cu_write     (leaf_write),
-      .cu_x8        (cu_x8_next),
-      .cu_y8        (cu_y8_next),
-      .cu_log2      (cu_log2_next),
-      .cu_depth     (log2_ctb_reg[1:0] - cu_log2_next[1:0]),
+      .cu_x8        (cu_x8_reg),
+      .cu_y8        (cu_y8_reg),
+      .cu_log2      (cu_log2_reg),
+      .cu_depth     (log2_ctb_reg[1:0] - cu_log2_reg[1:0]),
       .cu_skip      (1'b0),
       .cu_skip_write(slice_intra),
       .skip_write   (skip_write),
@@ -955,11 +952,8 @@ module nel_ctu #(
       .q_z_reg               (q_z_reg),
       .q_log2_reg            (q_log2_reg),
       .cu_x8_reg             (cu_x8_reg),
-      .cu_x8_next            (cu_x8_next),
       .cu_y8_reg             (cu_y8_reg),
-      .cu_y8_next            (cu_y8_next),
       .cu_log2_reg           (cu_log2_reg),
-      .cu_log2_next          (cu_log2_next),
       .cu_tqb_reg            (cu_tqb_reg),
       .cu_nxn_reg            (cu_nxn_reg),
       .cu_intra_reg          (cu_intra_reg),

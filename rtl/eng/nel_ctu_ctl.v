@@ -96,11 +96,8 @@ module nel_ctu_ctl (
     output reg  [          5:0] q_z_reg,
     output reg  [          2:0] q_log2_reg,
     output reg  [          2:0] cu_x8_reg,
-    output reg  [          2:0] cu_x8_next,
     output reg  [          2:0] cu_y8_reg,
-    output reg  [          2:0] cu_y8_next,
     output reg  [          2:0] cu_log2_reg,
-    output reg  [          2:0] cu_log2_next,
     output reg                  cu_tqb_reg,
     output reg                  cu_nxn_reg,
     output reg                  cu_intra_reg,
@@ -148,6 +145,9 @@ module nel_ctu_ctl (
   reg [9:0] seg_index_reg;
   reg [5:0] q_z_next;
   reg [2:0] q_log2_next;
+  reg [2:0] cu_x8_next;
+  reg [2:0] cu_y8_next;
+  reg [2:0] cu_log2_next;
   reg cu_tqb_next;
   reg cu_nxn_next;
   reg cu_intra_next;
@@ -366,13 +366,17 @@ module nel_ctu_ctl (
           PH_PU: begin
             if (mvd_bad) begin
               phase_next = PH_HALT;
-            end else if (pu_skip_reg && (sel ? pu_c1_exit : pu_c0_exit)) begin
-              push_n              = 3'd1;
+            end else if (pu_skip_reg) begin
               push_data[0*65+:65] = {1'b1, word_skip};
-            end else if (phase_next == PH_TT) begin
-              push_n              = 3'd2;
+              if (sel ? pu_c1_exit : pu_c0_exit) begin
+                push_n = 3'd1;
+              end
+            end else begin
               push_data[0*65+:65] = {1'b1, word_inter};
               push_data[1*65+:65] = {1'b1, pu_end_word0};
+              if (phase_next == PH_TT) begin
+                push_n = 3'd2;
+              end
             end
           end
           PH_RQT: begin

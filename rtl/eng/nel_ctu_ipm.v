@@ -51,13 +51,10 @@ module nel_ctu_ipm (
   // Partition geometry
   wire [2:0] pu_log2 = cu_nxn ? cu_log2 - 3'd1 : cu_log2;
   wire [4:0] pu_size4 = 5'd1 << (pu_log2 - 3'd2);
-  wire [4:0] cu_size4 = 5'd1 << (cu_log2 - 3'd2);
   wire [3:0] pu_x4 = cu_x4 + (pu_reg[0] ? pu_size4[3:0] : 4'd0);
   wire [3:0] pu_y4 = cu_y4 + (pu_reg[1] ? pu_size4[3:0] : 4'd0);
   wire [4:0] pu_x4_end = {1'b0, pu_x4} + pu_size4;
   wire [4:0] pu_y4_end = {1'b0, pu_y4} + pu_size4;
-  wire [4:0] cu_x4_end = {1'b0, cu_x4} + cu_size4;
-  wire [4:0] cu_y4_end = {1'b0, cu_y4} + cu_size4;
   wire [2:0] pu_count = cu_nxn ? 3'd4 : 3'd1;
 
   // One chroma mode per partition in a 4:4:4 NxN CU
@@ -248,6 +245,28 @@ module nel_ctu_ipm (
     end
   end
 
+  // Fill the modes of an inter or PCM coding unit one cycle after its flag, at the position of
+  // that unit, since the next unit can be decided at the same edge
+  reg       fill_reg;
+  reg [3:0] fill_x4_reg;
+  reg [3:0] fill_y4_reg;
+  reg [2:0] fill_log2_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_reg <= 1'b0;
+    end else begin
+      fill_reg <= dc_fill;
+    end
+  end
+  always @(posedge clk) begin
+    fill_x4_reg   <= cu_x4;
+    fill_y4_reg   <= cu_y4;
+    fill_log2_reg <= cu_log2;
+  end
+  wire [4:0] fill_size4 = 5'd1 << (fill_log2_reg - 3'd2);
+  wire [4:0] fill_x4_end = {1'b0, fill_x4_reg} + fill_size4;
+  wire [4:0] fill_y4_end = {1'b0, fill_y4_reg} + fill_size4;
+
   // Candidate and result registers
   integer i;
   always @(posedge clk) begin
@@ -267,7 +286,7 @@ module nel_ctu_ipm (
         end
       end
     end
-    if (dc_fill) begin
+    if (fill_reg) begin
       for (i = 0; i < 4; i = i + 1) begin
         mode_y_reg[i] <= 6'd0;
         mode_c_reg[i] <= 6'd0;
@@ -280,12 +299,12 @@ module nel_ctu_ipm (
     for (i = 0; i < 16; i = i + 1) begin
       if (mode_fire && (i[3:0] >= pu_y4) && (i[4:0] < pu_y4_end)) begin
         left_reg[i] <= mode_sel;
-      end else if (dc_fill && (i[3:0] >= cu_y4) && (i[4:0] < cu_y4_end)) begin
+      end else if (fill_reg && (i[3:0] >= fill_y4_reg) && (i[4:0] < fill_y4_end)) begin
         left_reg[i] <= MODE_DC;
       end
       if (mode_fire && (i[3:0] >= pu_x4) && (i[4:0] < pu_x4_end)) begin
         above_reg[i] <= mode_sel;
-      end else if (dc_fill && (i[3:0] >= cu_x4) && (i[4:0] < cu_x4_end)) begin
+      end else if (fill_reg && (i[3:0] >= fill_x4_reg) && (i[4:0] < fill_x4_end)) begin
         above_reg[i] <= MODE_DC;
       end
     end

@@ -34,7 +34,17 @@ module nel_ctu_rec #(
   reg [3:0] open_reg;
   reg [3:0] open_next;
 
-  wire [WORD_W-1:0] head = mem_reg[rd_ptr_reg];
+  // Words pushed at the previous edge, written one cycle late, so that the bin in S2 reaches only
+  // the pointers and the count
+  reg [2:0] stage_n_reg;
+  reg [PTR_W-1:0] stage_ptr_reg;
+  reg [4*WORD_W-1:0] stage_data_reg;
+
+  // Take the head from the staged words until they are written
+  wire [PTR_W-1:0] stage_offset = rd_ptr_reg - stage_ptr_reg;
+  wire stage_hit = stage_offset < stage_n_reg;
+  wire [WORD_W-1:0] head = stage_hit ? stage_data_reg[stage_offset[1:0]*WORD_W+:WORD_W] :
+      mem_reg[rd_ptr_reg];
 
   // Start a record only with room downstream. The TU record of a handoff leaves in the first
   // handoff cycle even under rec_afull, because the handoff was selected with rec_afull low and
@@ -110,12 +120,24 @@ module nel_ctu_rec #(
     end
   end
 
-  // Word storage
+  // Word storage, without the words of the abort cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_n_reg <= 3'd0;
+    end else begin
+      stage_n_reg <= abort ? 3'd0 : push_n;
+    end
+  end
+  always @(posedge clk) begin
+    stage_ptr_reg  <= wr_ptr_reg;
+    stage_data_reg <= push_data;
+  end
+
   integer i;
   always @(posedge clk) begin
     for (i = 0; i < 4; i = i + 1) begin
-      if (i < push_n) begin
-        mem_reg[wr_ptr_reg+i[PTR_W-1:0]] <= push_data[i*WORD_W+:WORD_W];
+      if (i < stage_n_reg) begin
+        mem_reg[stage_ptr_reg+i[PTR_W-1:0]] <= stage_data_reg[i*WORD_W+:WORD_W];
       end
     end
   end
