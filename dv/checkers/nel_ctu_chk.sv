@@ -42,7 +42,18 @@ module nel_ctu_chk (
     input logic [ 2:0] cu_push_n,
     input logic        lb_read,
     input logic        lb_write,
-    input logic [ 4:0] phase_reg
+    input logic [ 4:0] phase_reg,
+    input logic        lb_latch,
+    input logic        nbr_pending,
+    input logic [15:0] above_depth,
+    input logic [15:0] left_depth,
+    input logic [ 7:0] above_skip,
+    input logic [ 7:0] left_skip,
+    input logic [64:0] rec_head,
+    input logic        rec_stage_hit,
+    input logic        mode_fill,
+    input logic        mode_fire,
+    input logic        chroma_fire
 );
 
   localparam logic [4:0] PH_IDLE = 5'd0;
@@ -71,6 +82,26 @@ module nel_ctu_chk (
   a_cu_push_alone :
   assert property (@(posedge clk) disable iff (!rst_n) cu_push |->
                    ((push_n == cu_push_n) && ((push_n == 3'd2) || (push_n == 3'd3))));
+
+  // Neighbor flags and depths written one cycle late read the same before and after they land
+  a_nbr_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (nbr_pending && !leaf_write && !skip_write && !lb_latch) |=>
+                   $stable({above_depth, left_depth, above_skip, left_skip}));
+
+  // A queued word reads the same before and after its late write lands
+  a_rec_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (rec_stage_hit && !ctu_rec_valid && !abort) |=> $stable(rec_head));
+
+  a_rec_head_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((rec_count != 4'd0) && !ctu_rec_valid && !abort) |=> $stable(rec_head));
+
+  // The late mode fill of an inter or PCM unit never meets a mode derivation
+  a_ipm_fill_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mode_fill |-> !(mode_fire || chroma_fire));
 
   a_lb_no_read_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(lb_read && lb_write));
@@ -242,5 +273,16 @@ bind nel_ctu nel_ctu_chk u_nel_ctu_chk (
     .cu_push_n    (cu_push_n),
     .lb_read      (lb_read),
     .lb_write     (lb_write),
-    .phase_reg    (phase_reg)
+    .phase_reg    (phase_reg),
+    .lb_latch     (lb_latch),
+    .nbr_pending  (u_nbr.write_pending),
+    .above_depth  (above_depth),
+    .left_depth   (left_depth),
+    .above_skip   (above_skip),
+    .left_skip    (left_skip),
+    .rec_head     (u_rec.head),
+    .rec_stage_hit(u_rec.stage_hit),
+    .mode_fill    (u_intra.u_ipm.fill_reg),
+    .mode_fire    (u_intra.u_ipm.mode_fire),
+    .chroma_fire  (u_intra.u_ipm.chroma_fire)
 );
