@@ -1202,17 +1202,71 @@ taken at ``seg_start``. ``seg_num_ref_l0`` and ``seg_num_ref_l1`` carry
 ``num_ref_idx_l0_active_minus1`` and ``num_ref_idx_l1_active_minus1``, and
 ``seg_max_merge`` carries ``MaxNumMergeCand``.
 
-Neighbor depths are written at the edge where the leaf CU is decided, which
+Neighbor depths are decided at the edge where the leaf CU is decided, which
 is always at least one operation before the next ``split_cu_flag``
-candidate reads them. A CU's ``cu_skip_flag`` is written into the left and
-above storage at the edge where the flag resolves (in I slices, 0 at the
-leaf decision). A skipped CU whose last bin is its ``cu_skip_flag``
-(``MaxNumMergeCand`` equal to 1) is followed by one ``NONE`` cycle when the
-next operation would be the next CU's ``cu_skip_flag``, because that
-context reads the flag in flight. The bound checker asserts that neither
-flag is read in the cycle it is written. The line buffer word of a CTU is
-read in the CTU's first cycle and written back in its last one, and these
-two never fall in the same cycle.
+candidate reads them. A CU's ``cu_skip_flag`` is decided at the edge where
+the flag resolves (in I slices, 0 at the leaf decision). A skipped CU whose
+last bin is its ``cu_skip_flag`` (``MaxNumMergeCand`` equal to 1) is
+followed by one ``NONE`` cycle when the next operation would be the next
+CU's ``cu_skip_flag``, because that context reads the flag in flight. The
+bound checker asserts that neither flag is read in the cycle it is decided.
+Both are written into the left and above storage one cycle later (see
+below). The line buffer word of a CTU is read in the CTU's first cycle and
+written back in its last one, and these two never fall in the same cycle.
+
+The bin in S2 (``s2_bin``, and the bypass bins through ``byp_done`` and
+``byp_used``) resolves late in the cycle, so only the registers that the
+next candidates or the next state update read take it in its own cycle.
+Wide storage that no candidate reads takes the bin's effect from a register
+one cycle later, and a reader that can come in that cycle sees the pending
+write through a multiplexer. The record queue, the neighbor storage and the
+mode fill of an inter or PCM CU are built that way, so the bin reaches none
+of their storage registers. The cycles toward the core and the records are
+the same as with writes at the bin's own edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - registers
+     - written by the bin
+     - reason or forwarding
+   * - ``nel_ctu_ctl`` phase, stall, quadtree and CU registers, PU and
+       record indices, status pulses
+     - in its cycle
+     - the next candidates and the next state update read them
+   * - ``nel_ctu_sao``, ``nel_ctu_intra``, ``nel_ctu_tt`` and
+       ``nel_ctu_pu`` state and value registers, ``nel_ctu_walk``
+       counters
+     - in its cycle
+     - the sub-FSM candidates read them, or the next bins of the element
+       accumulate into them
+   * - ``nel_ctu_rec`` pointers, count, open-record count and staged words
+     - in its cycle
+     - the room checks, ``ctu_rec_busy`` and the handoff read the count
+       in the next cycle
+   * - ``nel_ctu_nbr`` write strobes and the skip flag
+     - in its cycle
+     - three bits that hold the pending write
+   * - ``nel_ctu_nbr`` left and above ``CtDepth`` and ``cu_skip_flag``
+     - one cycle later, at the CU of the flag
+     - the candidates and the line buffer write take the pending write
+       through a multiplexer
+   * - ``nel_ctu_rec`` word storage
+     - one cycle later, from the staged words
+     - the queue head is taken from the staged words until they are
+       written
+   * - ``nel_ctu_ipm`` left and above modes, ``IntraPredModeY`` and
+       ``IntraPredModeC`` of an inter or PCM CU
+     - one cycle later, at the position of that CU
+     - none, because no mode is derived or read before the next CU's
+       syntax
+
+The bound checker asserts that each forwarded view reads the same before
+and after its write lands, that a queued word does not change while it
+waits, and that a late mode fill never meets a mode derivation. The words
+pushed in the cycle of ``abort`` are never written, while the words pushed
+in the cycle before it are written in the abort cycle, so the records that
+the queue keeps at an abort are complete.
 
 Every CTU starts with two ``NONE`` cycles (line buffer read and latch).
 The line buffer word is written back in the cycle in which
