@@ -1240,10 +1240,15 @@ the same as with writes at the bin's own edge.
      - in its cycle
      - the sub-FSM candidates read them, or the next bins of the element
        accumulate into them
-   * - ``nel_ctu_rec`` pointers, count, open-record count and staged words
+   * - ``nel_ctu_rec`` pointers, count and open-record count
      - in its cycle
      - the room checks, ``ctu_rec_busy`` and the handoff read the count
        in the next cycle
+   * - ``nel_ctu_rec`` staged words
+     - in its cycle, only in the fields that the bin decodes
+     - the phase alone chooses the words, and the bin sets how many are
+       pushed, so it reaches only the fields it decodes itself (the last
+       PU word, ``rqt_root_cbf`` and ``merge_idx`` of the CU word)
    * - ``nel_ctu_nbr`` write strobes and the skip flag
      - in its cycle
      - three bits that hold the pending write

@@ -296,7 +296,8 @@ module nel_ctu_ctl (
         phase_next = sel ? cand1_phase : cand0_phase;
         stall_next = sel_stall;
 
-        // Values decoded by the operation in S2
+        // Values decoded by the operation in S2. Record words are chosen by the phase alone and
+        // the bin only sets the count, because the queue registers the words at this edge.
         case (phase_reg)
           PH_CTU_START: lb_read = 1'b1;
           PH_CTU_LB: begin
@@ -307,9 +308,11 @@ module nel_ctu_ctl (
             sub_start_next = 1'b0;
           end
           PH_CTUREC: begin
-            if (phase_next != PH_CTUREC) begin
-              push_n    = 3'd1 + {1'b0, sao_nwords};
+            if (!cu_push) begin
               push_data = ctu_rec_words;
+            end
+            if (phase_next != PH_CTUREC) begin
+              push_n = 3'd1 + {1'b0, sao_nwords};
             end
           end
           PH_QT_NODE: begin
@@ -337,9 +340,11 @@ module nel_ctu_ctl (
             skip_write    = 1'b1;
             inter_fill    = sel;
             cu_intra_next = 1'b0;
-            if (sel && (max_merge_reg == 3'd1) && (phase_next != PH_SKIPEND)) begin
-              push_n              = 3'd1;
+            if (!cu_push) begin
               push_data[0*65+:65] = {1'b1, word_skip};
+            end
+            if (sel && (max_merge_reg == 3'd1) && (phase_next != PH_SKIPEND)) begin
+              push_n = 3'd1;
             end
           end
           PH_SKIPEND: begin
@@ -394,20 +399,24 @@ module nel_ctu_ctl (
           end
           PH_EOS: begin
             lb_write = 1'b1;
-            if (sel || !(last_in_pic || reaches_limit || subset_after)) begin
-              push_n              = 3'd1;
+            if (!cu_push) begin
               push_data[0*65+:65] = {1'b1, word_end};
+            end
+            if (sel || !(last_in_pic || reaches_limit || subset_after)) begin
+              push_n = 3'd1;
             end
             if (!sel && !(last_in_pic || reaches_limit || subset_after)) begin
               walk_advance = 1'b1;
             end
           end
           PH_SUBSET: begin
-            if (sel) begin
-              push_n              = 3'd1;
+            if (!cu_push) begin
               push_data[0*65+:65] = {1'b1, word_end};
-              walk_advance        = 1'b1;
-              sub_start_next      = 1'b1;
+            end
+            if (sel) begin
+              push_n         = 3'd1;
+              walk_advance   = 1'b1;
+              sub_start_next = 1'b1;
             end
           end
           default:      ;

@@ -278,23 +278,29 @@ module nel_ctu_intra (
   reg [63:0] word_cu1;
   reg [63:0] word_cu2;
   reg [63:0] word_pcm_hdr;
+  reg [63:0] word_pcm_cu;
   always @(*) begin
     word_cu0        = 64'd0;
     word_cu0[7:0]   = `NEL_REC_CU;
-    word_cu0[19:8]  = cu_pcm_next ? 12'd0 : chroma_split ? 12'd2 : 12'd1;
+    word_cu0[19:8]  = cu_pcm_reg ? 12'd0 : chroma_split ? 12'd2 : 12'd1;
     word_cu0[22:20] = cu_x8;
     word_cu0[25:23] = cu_y8;
     word_cu0[27:26] = cu_log2[1:0] - 2'd3;
     word_cu0[32:30] = {2'd0, cu_nxn};
     word_cu0[33]    = cu_tqb;
-    word_cu0[34]    = cu_pcm_next;
+    word_cu0[34]    = cu_pcm_reg;
     word_cu0[38]    = 1'b1;
-    if (!cu_pcm_next) begin
+    if (!cu_pcm_reg) begin
       word_cu0[44:39] = mode_y[5:0];
       word_cu0[50:45] = mode_y[11:6];
       word_cu0[56:51] = mode_y[17:12];
       word_cu0[62:57] = mode_y[23:18];
     end
+
+    word_pcm_cu         = 64'd0;
+    word_pcm_cu[7:0]    = `NEL_REC_CU;
+    word_pcm_cu[38:20]  = word_cu0[38:20];
+    word_pcm_cu[34]     = 1'b1;
 
     word_cu1            = 64'd0;
     word_cu1[5:0]       = mode_c[5:0];
@@ -343,13 +349,13 @@ module nel_ctu_intra (
       phase_next = sel ? d_phase[1] : d_phase[0];
       case (phase_reg)
         IP_PCMF: begin
+          push_data[0*65+:65] = {1'b1, word_pcm_cu};
           if (sel) begin
-            cu_pcm_next         = 1'b1;
-            ipm_dc_fill         = 1'b1;
-            pcm_cidx_next       = 2'd0;
-            pcm_idx_next        = 11'd0;
-            push_n              = 3'd1;
-            push_data[0*65+:65] = {1'b1, word_cu0};
+            cu_pcm_next   = 1'b1;
+            ipm_dc_fill   = 1'b1;
+            pcm_cidx_next = 2'd0;
+            pcm_idx_next  = 11'd0;
+            push_n        = 3'd1;
           end
         end
         IP_PCM_RAW: begin
