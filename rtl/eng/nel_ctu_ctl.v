@@ -96,11 +96,8 @@ module nel_ctu_ctl (
     output reg  [          5:0] q_z_reg,
     output reg  [          2:0] q_log2_reg,
     output reg  [          2:0] cu_x8_reg,
-    output reg  [          2:0] cu_x8_next,
     output reg  [          2:0] cu_y8_reg,
-    output reg  [          2:0] cu_y8_next,
     output reg  [          2:0] cu_log2_reg,
-    output reg  [          2:0] cu_log2_next,
     output reg                  cu_tqb_reg,
     output reg                  cu_nxn_reg,
     output reg                  cu_intra_reg,
@@ -148,6 +145,9 @@ module nel_ctu_ctl (
   reg [9:0] seg_index_reg;
   reg [5:0] q_z_next;
   reg [2:0] q_log2_next;
+  reg [2:0] cu_x8_next;
+  reg [2:0] cu_y8_next;
+  reg [2:0] cu_log2_next;
   reg cu_tqb_next;
   reg cu_nxn_next;
   reg cu_intra_next;
@@ -296,7 +296,8 @@ module nel_ctu_ctl (
         phase_next = sel ? cand1_phase : cand0_phase;
         stall_next = sel_stall;
 
-        // Values decoded by the operation in S2
+        // Values decoded by the operation in S2. Record words are chosen by the phase alone and
+        // the bin only sets the count, because the queue registers the words at this edge.
         case (phase_reg)
           PH_CTU_START: lb_read = 1'b1;
           PH_CTU_LB: begin
@@ -307,9 +308,11 @@ module nel_ctu_ctl (
             sub_start_next = 1'b0;
           end
           PH_CTUREC: begin
-            if (phase_next != PH_CTUREC) begin
-              push_n    = 3'd1 + {1'b0, sao_nwords};
+            if (!cu_push) begin
               push_data = ctu_rec_words;
+            end
+            if (phase_next != PH_CTUREC) begin
+              push_n = 3'd1 + {1'b0, sao_nwords};
             end
           end
           PH_QT_NODE: begin
@@ -337,9 +340,11 @@ module nel_ctu_ctl (
             skip_write    = 1'b1;
             inter_fill    = sel;
             cu_intra_next = 1'b0;
-            if (sel && (max_merge_reg == 3'd1) && (phase_next != PH_SKIPEND)) begin
-              push_n              = 3'd1;
+            if (!cu_push) begin
               push_data[0*65+:65] = {1'b1, word_skip};
+            end
+            if (sel && (max_merge_reg == 3'd1) && (phase_next != PH_SKIPEND)) begin
+              push_n = 3'd1;
             end
           end
           PH_SKIPEND: begin
@@ -366,13 +371,17 @@ module nel_ctu_ctl (
           PH_PU: begin
             if (mvd_bad) begin
               phase_next = PH_HALT;
-            end else if (pu_skip_reg && (sel ? pu_c1_exit : pu_c0_exit)) begin
-              push_n              = 3'd1;
+            end else if (pu_skip_reg) begin
               push_data[0*65+:65] = {1'b1, word_skip};
-            end else if (phase_next == PH_TT) begin
-              push_n              = 3'd2;
+              if (sel ? pu_c1_exit : pu_c0_exit) begin
+                push_n = 3'd1;
+              end
+            end else begin
               push_data[0*65+:65] = {1'b1, word_inter};
               push_data[1*65+:65] = {1'b1, pu_end_word0};
+              if (phase_next == PH_TT) begin
+                push_n = 3'd2;
+              end
             end
           end
           PH_RQT: begin
@@ -390,20 +399,24 @@ module nel_ctu_ctl (
           end
           PH_EOS: begin
             lb_write = 1'b1;
-            if (sel || !(last_in_pic || reaches_limit || subset_after)) begin
-              push_n              = 3'd1;
+            if (!cu_push) begin
               push_data[0*65+:65] = {1'b1, word_end};
+            end
+            if (sel || !(last_in_pic || reaches_limit || subset_after)) begin
+              push_n = 3'd1;
             end
             if (!sel && !(last_in_pic || reaches_limit || subset_after)) begin
               walk_advance = 1'b1;
             end
           end
           PH_SUBSET: begin
-            if (sel) begin
-              push_n              = 3'd1;
+            if (!cu_push) begin
               push_data[0*65+:65] = {1'b1, word_end};
-              walk_advance        = 1'b1;
-              sub_start_next      = 1'b1;
+            end
+            if (sel) begin
+              push_n         = 3'd1;
+              walk_advance   = 1'b1;
+              sub_start_next = 1'b1;
             end
           end
           default:      ;
