@@ -1065,7 +1065,10 @@ error is therefore counted. A bin that needs bits past its substream
 sub-block is complete, so the counts include every bin of that sub-block,
 up to the last bin of its last ``coeff_abs_level_remaining``, and no bin
 after it. A ``PREFIX_LIMIT`` in a later code of the same sub-block is
-raised first.
+raised first. A read error (``AXI_READ``) is raised by no bin. The bins decoded in the
+cycle in which it reaches the engine are counted, and no bin after that
+cycle. When a slice data error is raised in that same cycle, the segment
+ends on the slice data error, and no bin of that cycle is counted.
 
 A segment that ends on a slice data error keeps the whole records of the
 syntax decoded before the bin that raised the error, and no other record. A
@@ -1074,9 +1077,12 @@ the last bin of its last ``coeff_abs_level_remaining`` when it has one. The
 record of every sub-block completed before the error bin is therefore
 written with all its levels, however soon after that sub-block the error
 comes. The record of the sub-block that holds the error bin, or the level
-that raised ``LEVEL_RANGE``, is not written. ``AXI_READ`` is raised by no
-bin, and after it the records of the sub-blocks completed before the segment
-stops are written.
+that raised ``LEVEL_RANGE``, is not written. A segment that ends on a read
+error keeps the whole records of the syntax decoded up to and including the
+cycle in which the error reaches the engine. The coefficient record of a
+sub-block whose last bin is decoded in that cycle is written, and so is a CU
+or TU record that a bin of that cycle completes. A record that is unfinished
+at the end of that cycle is not written.
 
 A ``coeff_abs_level_remaining`` is checked while its prefix is decoded.
 Once the prefix holds n bins equal to 1, the value of the code is at least

@@ -223,7 +223,8 @@ module nel_eng_ctl #(
 
   // A segment starts once the record after it is read, which sets its CTU limit
   wire head_ready = (seg_count_q != 2'd0) && (last_seg || (seg_count_q >= 2'd2));
-  wire error_now = seg_err || res_err || core_err || by_err || pic_fail;
+  wire bin_error = seg_err || res_err || core_err;
+  wire error_now = bin_error || by_err || pic_fail;
   wire [7:0] error_code = core_err ? core_err_code : (seg_err ? seg_err_code :
       (res_err ? res_err_code : `NEL_ERR_AXI_READ));
   wire [17:0] error_ts = head_ts + ctu_count_reg;
@@ -655,7 +656,9 @@ module nel_eng_ctl #(
   assign seg_idx = seg_idx_reg;
   assign range_phase = (state_reg == M_RANGE) && !pic_fail;
   assign run_phase = (state_reg == M_RUN);
-  assign halt = error_now;
+  // Count the bins of the cycle in which a read error arrives, since no bin raised it, but
+  // none of the abort cycle, whose operation was selected before the error was known
+  assign halt = bin_error || abort_reg;
   assign head_skip = head_skip_reg;
   assign seg_go = go;
   assign flush_now = flush_next;
