@@ -243,3 +243,102 @@ bind nel_res nel_res_chk u_nel_res_chk (
     .pend_bank_reg(pend_bank_reg),
     .cur_dc       (cur_dc)
 );
+
+// Residual record writer checker
+module nel_res_rec_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         clr,
+    input logic [  1:0] state_reg,
+    input logic         rbank_reg,
+    input logic         rec_valid,
+    input logic         start_ok,
+    input logic         range_bad_reg,
+    input logic         parity_reg,
+    input logic [ 15:0] rd_sig,
+    input logic [ 15:0] rd_rem,
+    input logic [ 15:0] rd_g1,
+    input logic [ 15:0] rd_g2,
+    input logic [ 15:0] rd_sign,
+    input logic         rd_hidden,
+    input logic [  3:0] rd_first,
+    input logic [ 31:0] over_reg,
+    input logic [ 31:0] edge_reg,
+    input logic [511:0] abs_reg,
+    input logic [  3:0] sign_we_reg,
+    input logic         g1_we_reg,
+    input logic         g2_we_reg,
+    input logic         bin_bank_reg
+);
+
+  // Recompute the parity and range of the read bank in the header cycle from the bank as it
+  // stands, with the signs still in flight, and compare them with the registers formed a
+  // cycle ahead
+  logic parity;
+  logic bad;
+  logic neg;
+  logic lsb;
+  always_comb begin
+    parity = 1'b0;
+    for (int r = 0; r < 16; r++) begin
+      lsb = rd_rem[r] ? abs_reg[{rbank_reg, r[3:0]}*16] : !(rd_g1[r] ^ rd_g2[r]);
+      parity = parity ^ (rd_sig[r] && lsb);
+    end
+    bad = 1'b0;
+    for (int r = 0; r < 16; r++) begin
+      neg = rd_sign[r] ^ (rd_hidden && parity && (rd_first == r[3:0]));
+      if (rd_sig[r] && rd_rem[r] && over_reg[{rbank_reg, r[3:0]}] &&
+          !(edge_reg[{rbank_reg, r[3:0]}] && neg))
+        bad = 1'b1;
+    end
+  end
+
+  wire header = (state_reg == 2'd0) && start_ok;
+
+  a_parity_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) header |-> (parity_reg == parity));
+
+  a_range_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) header |-> (range_bad_reg == bad));
+
+  // No greater-1 or greater-2 write is still in flight for the bank a record starts on
+  a_flags_landed :
+  assert property (@(posedge clk) disable iff (!rst_n || clr) header |->
+                   !((g1_we_reg || g2_we_reg) && (bin_bank_reg == rbank_reg)));
+
+  // A sign write is in flight for that bank only when the record starts right after its close
+  a_signs_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || clr)
+      (header && (sign_we_reg != 4'd0) && (bin_bank_reg == rbank_reg)) |-> (rd_rem == 16'd0));
+
+  a_valid_on_start :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_reg == 2'd0) |->
+                   (rec_valid == (start_ok && !range_bad_reg)));
+
+endmodule
+
+bind nel_res_rec nel_res_rec_chk u_nel_res_rec_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clr          (clr),
+    .state_reg    (state_reg),
+    .rbank_reg    (rbank_reg),
+    .rec_valid    (rec_valid),
+    .start_ok     (start_ok),
+    .range_bad_reg(range_bad_reg),
+    .parity_reg   (parity_reg),
+    .rd_sig       (rd_sig),
+    .rd_rem       (rd_rem),
+    .rd_g1        (rd_g1),
+    .rd_g2        (rd_g2),
+    .rd_sign      (rd_sign),
+    .rd_hidden    (rd_hidden),
+    .rd_first     (rd_first),
+    .over_reg     (over_reg),
+    .edge_reg     (edge_reg),
+    .abs_reg      (abs_reg),
+    .sign_we_reg  (sign_we_reg),
+    .g1_we_reg    (g1_we_reg),
+    .g2_we_reg    (g2_we_reg),
+    .bin_bank_reg (bin_bank_reg)
+);

@@ -230,6 +230,9 @@ module nel_res #(
   reg [3:0] sign_val;
   reg [3:0] sign_rank;
   wire [3:0] byp_bit = {s2_byp_bits[0], s2_byp_bits[1], s2_byp_bits[2], s2_byp_bits[3]};
+  // Write the closing fields of the sub-block in every sign cycle, so that only the closed
+  // flag waits for the last bin
+  wire close_load = (phase_reg == P_SIGN);
   wire [1:0] group_kind = (phase_reg == P_LSUF) ? GROUP_COUNT :
       (phase_reg != P_SIGN) ? GROUP_NONE : codes_reg ? GROUP_REM : GROUP_COUNT;
 
@@ -601,6 +604,7 @@ module nel_res #(
       .lvl2_we     (pend2_valid),
       .lvl2_slot   (pos[pend2_rank*4+:4]),
       .lvl2_abs    (pend2_abs),
+      .close_load  (close_load),
       .close_we    (close_we),
       .close_sig   (sigmap),
       .close_nsig  (nsig),

@@ -28,6 +28,7 @@ module nel_res_rec (
     input  wire        lvl2_we,
     input  wire [ 3:0] lvl2_slot,
     input  wire [ 5:0] lvl2_abs,
+    input  wire        close_load,
     input  wire        close_we,
     input  wire [15:0] close_sig,
     input  wire [ 4:0] close_nsig,
@@ -78,6 +79,27 @@ module nel_res_rec (
   reg err_reg, err_next;
   reg drain_reg;
 
+  // Bank writes of the decided bins, applied one cycle later
+  reg bin_bank_reg;
+  reg g1_we_reg;
+  reg [3:0] g1_slot_reg;
+  reg g1_val_reg;
+  reg g2_we_reg;
+  reg [3:0] g2_slot_reg;
+  reg g2_val_reg;
+  reg [3:0] sign_we_reg;
+  reg [15:0] sign_slot_reg;
+  reg [3:0] sign_val_reg;
+  reg [1:0] close_reg;
+
+  // Range and parity of the bank read in the next cycle, and the next value word
+  reg range_bad_reg;
+  reg parity_reg;
+  reg [63:0] value_reg;
+
+  // Count a bank whose close is still in flight as closed
+  wire [1:0] closed_view = closed_reg | close_reg;
+
   // Compute the absolute level of a finished remaining code. The prefix limit
   // keeps its suffix within 14 bits, so the shift fits four bits.
   reg [3:0] lvl_shift;
@@ -107,10 +129,8 @@ module nel_res_rec (
   wire rd_ts = rbank_reg ? ts_reg[1] : ts_reg[0];
   wire [15:0] rd_g1 = rbank_reg ? g1_reg[31:16] : g1_reg[15:0];
   wire [15:0] rd_g2 = rbank_reg ? g2_reg[31:16] : g2_reg[15:0];
-  wire [15:0] rd_sign = rbank_reg ? sign_reg[31:16] : sign_reg[15:0];
+  wire [15:0] rd_sign_bank = rbank_reg ? sign_reg[31:16] : sign_reg[15:0];
   wire [15:0] rd_rem = rbank_reg ? rem_reg[31:16] : rem_reg[15:0];
-  wire [15:0] rd_over = rbank_reg ? over_reg[31:16] : over_reg[15:0];
-  wire [15:0] rd_edge = rbank_reg ? edge_reg[31:16] : edge_reg[15:0];
   wire [SLOTS*ABS_W-1:0] rd_abs = rbank_reg ? abs_reg[2*SLOTS*ABS_W-1:SLOTS*ABS_W] :
       abs_reg[SLOTS*ABS_W-1:0];
   reg [1:0] rd_words;
@@ -121,27 +141,31 @@ module nel_res_rec (
     else rd_words = 2'd3;
   end
 
-  // Form levels, parity and range of the read bank
+  // Take the signs still in flight, since a record can start in the cycle after its close
+  reg [15:0] rd_sign;
+  integer f;
+  always @(*) begin
+    rd_sign = rd_sign_bank;
+    for (f = 0; f < 4; f = f + 1) begin
+      if (sign_we_reg[f] && (bin_bank_reg == rbank_reg)) begin
+        rd_sign[sign_slot_reg[f*4+:4]] = sign_val_reg[f];
+      end
+    end
+  end
+
+  // Form the levels and ranks of the read bank
   reg [SLOTS*ABS_W-1:0] level_abs;
-  reg parity;
   reg [15:0] neg_now;
-  reg range_bad;
   reg [4:0] rank[0:SLOTS-1];
   integer r;
   always @(*) begin
-    parity = 1'b0;
     for (r = 0; r < SLOTS; r = r + 1) begin
       if (rd_rem[r]) begin
         level_abs[r*ABS_W+:ABS_W] = rd_abs[r*ABS_W+:ABS_W];
       end else begin
         level_abs[r*ABS_W+:ABS_W] = 16'd1 + {15'd0, rd_g1[r]} + {15'd0, rd_g2[r]};
       end
-      parity = parity ^ (rd_sig[r] && level_abs[r*ABS_W]);
-    end
-    range_bad = 1'b0;
-    for (r = 0; r < SLOTS; r = r + 1) begin
-      neg_now[r] = rd_sign[r] ^ (rd_hidden && parity && (rd_first == r[3:0]));
-      if (rd_sig[r] && rd_rem[r] && rd_over[r] && !(rd_edge[r] && neg_now[r])) range_bad = 1'b1;
+      neg_now[r] = rd_sign[r] ^ (rd_hidden && parity_reg && (rd_first == r[3:0]));
     end
     rank[0] = 5'd0;
     for (r = 1; r < SLOTS; r = r + 1) begin
@@ -149,7 +173,9 @@ module nel_res_rec (
     end
   end
 
-  // Select the four values of the current word
+  // Select the four values of the next word, the first one in the header cycle
+  wire [1:0] value_index = (state_reg == W_VAL) ? word_reg + 2'd1 : 2'd0;
+  wire [15:0] value_neg = (state_reg == W_VAL) ? neg_reg : neg_now;
   reg [63:0] value_word;
   reg [ABS_W-1:0] pick_abs;
   reg pick_neg;
@@ -160,16 +186,16 @@ module nel_res_rec (
       pick_abs = {ABS_W{1'b0}};
       pick_neg = 1'b0;
       for (r = 0; r < SLOTS; r = r + 1) begin
-        if (rd_sig[r] && (rank[r] == {1'b0, word_reg, q[1:0]})) begin
+        if (rd_sig[r] && (rank[r] == {1'b0, value_index, q[1:0]})) begin
           pick_abs = pick_abs | level_abs[r*ABS_W+:ABS_W];
-          pick_neg = pick_neg | neg_reg[r];
+          pick_neg = pick_neg | value_neg[r];
         end
       end
       value_word[q*16+:16] = pick_neg ? (~pick_abs + 16'd1) : pick_abs;
     end
   end
 
-  wire start_ok = closed_reg[rbank_reg] && !((lvl_we || lvl2_we) && (lvl_bank == rbank_reg)) &&
+  wire start_ok = closed_view[rbank_reg] && !((lvl_we || lvl2_we) && (lvl_bank == rbank_reg)) &&
       !rec_afull;
 
   // Run the writer
@@ -185,7 +211,7 @@ module nel_res_rec (
     case (state_reg)
       W_IDLE: begin
         if (start_ok) begin
-          if (range_bad) begin
+          if (range_bad_reg) begin
             err_next   = !drain_reg;
             state_next = W_ERR;
           end else begin
@@ -207,7 +233,7 @@ module nel_res_rec (
       end
       W_VAL: begin
         rec_valid = 1'b1;
-        rec_data  = value_word;
+        rec_data  = value_reg;
         rec_last  = (word_reg == rd_words);
         word_next = word_reg + 2'd1;
         if (word_reg == rd_words) begin
@@ -241,10 +267,10 @@ module nel_res_rec (
     cidx_next = cidx_reg;
     lower_next = lower_reg;
     ts_next = ts_reg;
-    if (g1_we) g1_next[{wbank, g1_slot}] = g1_val;
-    if (g2_we) g2_next[{wbank, g2_slot}] = g2_val;
+    if (g1_we_reg) g1_next[{bin_bank_reg, g1_slot_reg}] = g1_val_reg;
+    if (g2_we_reg) g2_next[{bin_bank_reg, g2_slot_reg}] = g2_val_reg;
     for (s = 0; s < 4; s = s + 1) begin
-      if (sign_we[s]) sign_next[{wbank, sign_slot[s*4+:4]}] = sign_val[s];
+      if (sign_we_reg[s]) sign_next[{bin_bank_reg, sign_slot_reg[s*4+:4]}] = sign_val_reg[s];
     end
     if (lvl_we) begin
       rem_next[{lvl_bank, lvl_slot}] = 1'b1;
@@ -258,8 +284,8 @@ module nel_res_rec (
       edge_next[{lvl_bank, lvl2_slot}] = 1'b0;
       abs_next[{lvl_bank, lvl2_slot}*ABS_W+:ABS_W] = {10'd0, lvl2_abs};
     end
-    if (close_we) begin
-      closed_next[wbank] = 1'b1;
+    closed_next = closed_next | close_reg;
+    if (close_load) begin
       sig_next[wbank*16+:16] = close_sig;
       nsig_next[wbank*5+:5] = close_nsig;
       xs_next[wbank*3+:3] = close_xs;
@@ -279,12 +305,46 @@ module nel_res_rec (
     end
   end
 
+  // Check the bank that the writer reads in the next cycle from its next contents, so that
+  // a record start waits on no level logic. Signs decided in this cycle are left out: a
+  // record can start in the next cycle only when its sub-block ended without a remaining
+  // level, and then no level of it can be out of range.
+  wire [15:0] ahead_sig = rbank_next ? sig_next[31:16] : sig_next[15:0];
+  wire ahead_hidden = rbank_next ? hidden_next[1] : hidden_next[0];
+  wire [3:0] ahead_first = rbank_next ? first_next[7:4] : first_next[3:0];
+  wire [15:0] ahead_g1 = rbank_next ? g1_next[31:16] : g1_next[15:0];
+  wire [15:0] ahead_g2 = rbank_next ? g2_next[31:16] : g2_next[15:0];
+  wire [15:0] ahead_sign = rbank_next ? sign_next[31:16] : sign_next[15:0];
+  wire [15:0] ahead_rem = rbank_next ? rem_next[31:16] : rem_next[15:0];
+  wire [15:0] ahead_over = rbank_next ? over_next[31:16] : over_next[15:0];
+  wire [15:0] ahead_edge = rbank_next ? edge_next[31:16] : edge_next[15:0];
+  wire [SLOTS*ABS_W-1:0] ahead_abs = rbank_next ? abs_next[2*SLOTS*ABS_W-1:SLOTS*ABS_W] :
+      abs_next[SLOTS*ABS_W-1:0];
+  reg ahead_parity;
+  reg ahead_neg;
+  reg ahead_bad;
+  integer a;
+  always @(*) begin
+    ahead_parity = 1'b0;
+    for (a = 0; a < SLOTS; a = a + 1) begin
+      ahead_parity = ahead_parity ^ (ahead_sig[a] &&
+          (ahead_rem[a] ? ahead_abs[a*ABS_W] : !(ahead_g1[a] ^ ahead_g2[a])));
+    end
+    ahead_bad = 1'b0;
+    for (a = 0; a < SLOTS; a = a + 1) begin
+      ahead_neg = ahead_sign[a] ^ (ahead_hidden && ahead_parity && (ahead_first == a[3:0]));
+      if (ahead_sig[a] && ahead_rem[a] && ahead_over[a] && !(ahead_edge[a] && ahead_neg)) begin
+        ahead_bad = 1'b1;
+      end
+    end
+  end
+
   // Keep the banks closed before a clear and write them out, since their records were
   // complete before the error. The bank being filled is dropped, and the writer then
   // reads from the held write bank. A kept bank found out of range is dropped as well.
-  wire keep = clr && (closed_reg != 2'd0) && (state_reg != W_ERR);
+  wire keep = clr && (closed_view != 2'd0) && (state_reg != W_ERR);
   wire drop_all = !rst_n || (clr && !keep) || (drain_reg && (state_next == W_ERR));
-  wire [2*SLOTS-1:0] keep_mask = {{SLOTS{closed_reg[1]}}, {SLOTS{closed_reg[0]}}};
+  wire [2*SLOTS-1:0] keep_mask = {{SLOTS{closed_view[1]}}, {SLOTS{closed_view[0]}}};
 
   always @(posedge clk) begin
     if (drop_all) begin
@@ -303,7 +363,7 @@ module nel_res_rec (
       g2_reg <= g2_next & keep_mask;
       sign_reg <= sign_next & keep_mask;
       rem_reg <= rem_next & keep_mask;
-      closed_reg <= closed_next & closed_reg;
+      closed_reg <= closed_next & closed_view;
       state_reg <= state_next;
       rbank_reg <= rbank_next;
       word_reg <= word_next;
@@ -323,6 +383,32 @@ module nel_res_rec (
     end
   end
 
+  // Delay the bank writes of the decided bins by one cycle. Those of the abort cycle are
+  // dropped, as the bank they write is never kept.
+  always @(posedge clk) begin
+    if (!rst_n || clr) begin
+      g1_we_reg   <= 1'b0;
+      g2_we_reg   <= 1'b0;
+      sign_we_reg <= 4'd0;
+      close_reg   <= 2'd0;
+    end else begin
+      g1_we_reg   <= g1_we;
+      g2_we_reg   <= g2_we;
+      sign_we_reg <= sign_we;
+      close_reg   <= {close_we && wbank, close_we && !wbank};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      range_bad_reg <= 1'b0;
+      parity_reg <= 1'b0;
+    end else begin
+      range_bad_reg <= ahead_bad;
+      parity_reg <= ahead_parity;
+    end
+  end
+
   // Data fields need no reset: they are written before a closed bank is read
   always @(posedge clk) begin
     over_reg <= over_next;
@@ -338,10 +424,18 @@ module nel_res_rec (
     lower_reg <= lower_next;
     ts_reg <= ts_next;
     neg_reg <= neg_next;
+    value_reg <= value_word;
+    bin_bank_reg <= wbank;
+    g1_slot_reg <= g1_slot;
+    g1_val_reg <= g1_val;
+    g2_slot_reg <= g2_slot;
+    g2_val_reg <= g2_val;
+    sign_slot_reg <= sign_slot;
+    sign_val_reg <= sign_val;
   end
 
-  assign bank_free = ~closed_reg;
-  assign idle = (closed_reg == 2'd0) && (state_reg == W_IDLE);
+  assign bank_free = ~closed_view;
+  assign idle = (closed_view == 2'd0) && (state_reg == W_IDLE);
   assign rec_kind = `NEL_RK_WORD;
   assign level_err = err_reg;
 
