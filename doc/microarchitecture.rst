@@ -672,7 +672,10 @@ that edge. The counter outputs are registered, one cycle after their
 event. A syntax or residual error reaches the sequencer one cycle after the
 bin that raised it, and S2 can fire the selected candidate in that cycle.
 That operation is not a decoded bin, so the core counts no bin while
-``halt`` is high. A terminate bin of 1 that fails its landing or
+``halt`` is high. A read error (``by_err`` or ``pic_fail``) is raised by no
+bin, so it does not raise ``halt`` in its own cycle, and the bins of that
+cycle are counted. ``halt`` is also high in the abort cycle, whose operation
+was selected before the error was known. A terminate bin of 1 that fails its landing or
 ``pcm_alignment_zero_bit`` check never fires, because ``nel_ade`` raises
 the error instead, but its value was decoded, so ``nel_ade`` flags it with
 ``fault_bin`` and the core counts it as a terminate bin.
@@ -688,7 +691,7 @@ the error instead, but its value was decoded, so ``nel_ade`` flags it with
      - ``abort`` returns S2 to idle, clears the error and flushes the staging buffer
    * - ``halt``
      - in
-     - the sequencer sees an error in this cycle; an operation that fires is not counted
+     - a bin error (``seg_err``, ``res_err`` or ``core_err``) in this cycle, or the abort cycle; an operation that fires is not counted
    * - ``by_valid``, ``by_ready``, ``by_data[7:0]``, ``by_sub_last``, ``by_seg_last``
      - in, out, in, in, in
      - engine ``nel_nal`` byte stream; ``by_ready`` is low in reset
@@ -958,6 +961,100 @@ greater-1 pass, ``nel_res`` presents ``NONE`` with reason ``RECORD``. A
 level outside -32768 to 32767 raises ``LEVEL_RANGE`` before the header of
 its record is written. After either error ``res_err`` pulses once and
 ``nel_res`` presents ``NONE`` until ``abort``.
+
+Bin timing
+~~~~~~~~~~
+
+The decided bin (``s2_bin``, ``s2_byp_bits``, and the owner's ``byp_used``
+and ``byp_done``) arrives late in its cycle, so it drives only the
+candidate select and the registers that the next candidates read. Storage
+that feeds only the records takes the bin from a register one cycle later.
+The table lists every register of ``nel_res`` that the decided bin reaches
+in its own cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - registers
+     - why the bin must reach them in its cycle
+   * - ``phase_reg``
+     - names the operation in S2, which every candidate follows
+   * - ``k_reg``, ``xpre_reg``
+     - give the next prefix bin, the suffix length and the greater-1 index
+   * - ``g1c_reg``, ``set_reg``, ``any_g1_reg``, ``prev_any_reg``
+     - greater-1 and greater-2 contexts
+   * - ``g1first_reg``, ``g1r_reg``, ``codes_reg``
+     - the coefficient list and the group kind that the bypass FSM reads
+   * - ``wb_reg``
+     - selects the ``bank_free`` bit that the next candidates read
+   * - ``sign_k_reg``, ``ts_flag_reg``
+     - feed only records, and are kept (see below)
+   * - ``u_sig``: ``lx_reg``, ``ly_reg``, ``lsq_reg``
+     - the last position, which the ``LASTPOS`` candidates look up
+   * - ``u_sig``: ``csbf_reg``, the sub-block queue, ``sn_reg``, ``sr_reg``, ``nn_r_reg``, ``nn_ctx_reg``, ``pc_reg``, ``infer_reg``
+     - the significance pass and its contexts
+   * - ``u_sig``: ``nsig_reg``, ``lastsig_reg``, ``firstsig_reg``
+     - the greater-1 count and the sign count of the bypass group
+   * - ``u_sig``: ``sigmap_reg``, ``pos_reg``
+     - feed only records, and are kept (see below)
+   * - ``u_byp``: every register of the group state, ``u_level`` and ``u_suffix``
+     - the pattern walk reads them, apart from the finished levels, the
+       upper accumulator bits and the list ranks, which are kept (see below)
+   * - ``u_rec``: ``g1_we_reg``, ``g1_val_reg``, ``g2_we_reg``, ``g2_val_reg``, ``sign_we_reg``, ``sign_val_reg``, ``close_reg``
+     - hold the bank writes of the bin for one cycle, with no logic after the bin
+
+The banks of ``nel_res_rec`` take the greater-1, greater-2 and sign writes
+and the close of a sub-block from these registers one cycle later. The
+fields written at the close (significance map, count, position, first
+position, hidden sign, component, lower block and ``transform_skip_flag``)
+are written in every cycle of the ``SIGN`` phase, when they no longer
+change, so only the closed flag waits for the bin. The delayed writes are
+forwarded wherever they can be read first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - storage
+     - written
+     - forwarding
+   * - greater-1 and greater-2 flags
+     - one cycle after the bin
+     - none needed, because a record starts at least one cycle after the last greater-2 write lands
+   * - signs
+     - one cycle after the bin
+     - the writer reads the signs in flight when a record starts in the cycle after its close
+   * - closed flags
+     - one cycle after ``byp_done``
+     - ``bank_free``, the writer start, ``res_rec_busy``, the ``HOLD`` and ``TAIL`` exits and the banks kept at an abort count a close in flight as closed
+   * - close fields
+     - in every ``SIGN`` cycle
+     - none needed
+   * - range check and parity of the next record
+     - one cycle ahead, from the next contents of the bank the writer reads next
+     - none needed, see below
+   * - value words
+     - one cycle ahead, into ``value_reg``
+     - the first word uses the signs in flight
+
+The writer's outputs start at registers. In the cycle of a header the record
+start takes the level range check and the sign hiding parity from registers
+that were formed a cycle earlier from the next contents of the bank. These
+contents leave out only the signs decided in that earlier cycle. A record can
+start in the cycle after its close only when its sub-block ended without a
+``coeff_abs_level_remaining`` (otherwise its last level is written in that
+cycle and the start waits), and such a sub-block has no level that can be
+out of range. Each value word is formed in the cycle before it is written.
+Every record word leaves in the same cycle as before, so ``res_rec_busy``
+and the stalls are unchanged. A checker bound into ``nel_res_rec`` compares
+the registered range check and parity with the bank as it stands at every
+record start.
+
+The sign count (``sign_k_reg``), ``transform_skip_flag``, the significance
+map and positions of the sub-block, the upper bits of the suffix accumulator,
+the ranks of the coefficient list and the finished levels feed only records,
+but they are still written in the cycle of the bin. Each is reached through
+at most a multiplexer, an adder or a shift after the bin. Delaying them needs
+forwarding for the slots and levels that the next cycle writes.
 
 Synthesis of ``nel_res`` alone (``make synth_unit UNIT=nel_res``) at the
 ASAP7 slow corner with the project constraints, 650 ps port budgets, meets
