@@ -277,6 +277,8 @@ typedef struct {
 typedef struct {
     words_t hdr;
     words_t ctu;
+    /* Picture bin count at the time each CTU-section word was written */
+    words_t ctu_bins;
     int error;
     uint32_t err_ctu;
     uint64_t bins;

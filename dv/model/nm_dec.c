@@ -29,6 +29,13 @@ static void emit(words_t *out, uint64_t *w, size_t n)
         words_push(out, w[i]);
 }
 
+/* Date the CTU-section words written since the last call with the picture's bin count */
+static void job_date(job_t *job)
+{
+    while (job->ctu_bins.n < job->ctu.n)
+        words_push(&job->ctu_bins, job->bins);
+}
+
 dec_t *dec_new(void)
 {
     dec_t *d = calloc(1, sizeof *d);
@@ -54,6 +61,7 @@ void job_free(job_t *j)
 {
     free(j->hdr.w);
     free(j->ctu.w);
+    free(j->ctu_bins.w);
     memset(j, 0, sizeof *j);
 }
 
@@ -645,6 +653,7 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
     P = pic_new(sps_copy, pps_copy);
     P->cab.tr = d->trace;
     P->rec = &job->ctu;
+    P->rec_bins = &job->ctu_bins;
     {
         seg_t *f = NULL;
         /* The first independent segment whose header reached its POC LSB, even if it failed later */
@@ -695,6 +704,7 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
         for (i = 0; i < nseg; i++) {
             seg_t *g = &segs[i];
             slice_t *sh = &g->sh;
+            job_date(job);
             int ts = (int)P->rs2ts[g->err && !g->have_addr ? 0 : sh->address];
             uint32_t first = g->have_addr ? sh->address : ALL_ONES18;
             int status = 0, last_ctu = -1;
@@ -760,6 +770,7 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
                         P->limit_ts = nts;
                 }
                 P->cab.bins = 0;
+                P->bins_base = job->bins;
                 e = seg_walk(P, sh, i, ts, &last_ctu);
                 job->bins += P->cab.bins;
                 free(ss);
@@ -811,7 +822,9 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
             put(&w, 0, 8, REC_PICTURE_END);
             put(&w, 20, 8, pic_status);
             put(&w, 28, 18, first_undec < 0 ? ALL_ONES18 : (uint32_t)P->ts2rs[first_undec]);
+            job_date(job);
             emit(&job->ctu, &w, 1);
+            job_date(job);
         }
         {
             size_t q = 0;

@@ -225,3 +225,12 @@ long long nelmodel_job_word(int j, int section, int index)
     w = section ? &p->ctu : &p->hdr;
     return index >= 0 && (size_t)index < w->n ? (long long)w->w[index] : 0;
 }
+
+/* Picture bin count when word index of the CTU section was written; -1 past the end */
+long long nelmodel_job_word_bins(int j, int index)
+{
+    job_t *p = job_at(j);
+    if (!p || index < 0 || (size_t)index >= p->ctu_bins.n)
+        return -1;
+    return (long long)p->ctu_bins.w[index];
+}

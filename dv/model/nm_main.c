@@ -57,20 +57,21 @@ static void usage(void)
     fprintf(stderr,
             "usage: nelmodel decode IN.bin [--records OUT.hex] [--trace OUT.trace] [--headers OUT.txt]\n"
             "                      [--summary] [--max-width W] [--max-height H] [--bs-base ADDR]\n"
-            "                      [--jobs JOBS.txt]\n"
+            "                      [--jobs JOBS.txt] [--record-bins OUT.txt]\n"
             "       nelmodel encode --seed N [options] -o OUT.bin\n");
 }
 
 static int cmd_decode(int argc, char **argv)
 {
     const char *in = NULL, *rec = NULL, *trace = NULL, *hdrs = NULL, *job_list = NULL;
+    const char *rec_bins = NULL;
     int summary = 0, i, fails = 0;
     uint64_t base = 0;
     size_t n, *starts, *ends, nau, k;
     char *resets;
     uint8_t *buf;
     dec_t *d = dec_new();
-    FILE *rf = NULL;
+    FILE *rf = NULL, *bf = NULL;
     for (i = 0; i < argc; i++) {
         if (!strcmp(argv[i], "--records") && i + 1 < argc)
             rec = argv[++i];
@@ -80,6 +81,8 @@ static int cmd_decode(int argc, char **argv)
             hdrs = argv[++i];
         else if (!strcmp(argv[i], "--jobs") && i + 1 < argc)
             job_list = argv[++i];
+        else if (!strcmp(argv[i], "--record-bins") && i + 1 < argc)
+            rec_bins = argv[++i];
         else if (!strcmp(argv[i], "--summary"))
             summary = 1;
         else if (!strcmp(argv[i], "--max-width") && i + 1 < argc)
@@ -106,6 +109,8 @@ static int cmd_decode(int argc, char **argv)
     }
     if (rec)
         rf = fopen(rec, "w");
+    if (rec_bins)
+        bf = fopen(rec_bins, "w");
     if (trace)
         d->trace = fopen(trace, "w");
     if (hdrs)
@@ -151,6 +156,12 @@ static int cmd_decode(int argc, char **argv)
             for (q = 0; q < job.ctu.n; q++)
                 fprintf(rf, "%016llx\n", (unsigned long long)job.ctu.w[q]);
         }
+        /* Word offset of each CTU-section record and the picture's bin count when it was written */
+        if (bf) {
+            fprintf(bf, "# job %zu\n", k);
+            for (q = 0; q < job.ctu.n; q += 1 + ((job.ctu.w[q] >> 8) & 0xFFF))
+                fprintf(bf, "%zu %llu\n", q, (unsigned long long)job.ctu_bins.w[q]);
+        }
         if (summary)
             printf("job %zu error 0x%02x err_ctu 0x%08x bins %llu rec_bytes %zu slices %d ctus %d "
                    "dispatched %d offset %zu length %zu\n",
@@ -162,6 +173,8 @@ static int cmd_decode(int argc, char **argv)
     }
     if (rf)
         fclose(rf);
+    if (bf)
+        fclose(bf);
     if (d->trace)
         fclose(d->trace);
     if (d->htrace)

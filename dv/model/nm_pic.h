@@ -14,6 +14,9 @@ struct pic_s {
     uint8_t *depth, *skip, *intra, *ipm, *pcm;
     cab_t cab;
     words_t *rec;
+    /* Bin count of each record word, from the picture's bins before this segment */
+    words_t *rec_bins;
+    uint64_t bins_base;
 
     /* segment */
     const slice_t *sh;

@@ -27,11 +27,21 @@ static uint64_t rec_head(int type, int extra)
     return (uint64_t)type | ((uint64_t)extra << 8);
 }
 
+/* Date the words written since the last call with the picture's bin count */
+static void rec_date(pic_t *P)
+{
+    if (!P->rec_bins)
+        return;
+    while (P->rec_bins->n < P->rec->n)
+        words_push(P->rec_bins, P->bins_base + P->cab.bins);
+}
+
 static void rec_emit(pic_t *P, const uint64_t *w, int n)
 {
     int i;
     for (i = 0; i < n; i++)
         words_push(P->rec, i == 0 ? (w[0] | rec_head(0, n - 1)) : w[i]);
+    rec_date(P);
 }
 
 /* Arithmetic engine */
@@ -1548,6 +1558,7 @@ static void coding_unit(pic_t *P, int x0, int y0, int log2, int depth)
                 words_push(P->rec, pw[i + k]);
             i += len;
         }
+        rec_date(P);
         fill4(P, P->ipm, x0, y0, n, 1);
     }
     if (rqt) {

@@ -61,10 +61,14 @@ generated() {
     msg=$(ffmpeg -v error -err_detect explode -i "$f" -f null - 2>&1)
     [ -z "$msg" ]
     check $? "ffmpeg $name $(echo "$msg" | head -1)"
-    "$model" decode "$f" --trace "$folder/$name.dec.trace" --records "$folder/$name.hex" >/dev/null
+    "$model" decode "$f" --trace "$folder/$name.dec.trace" --records "$folder/$name.hex" \
+        --record-bins "$folder/$name.bins" --summary >"$folder/$name.summary"
     rc=$?
     cmp -s "$folder/$name.enc.trace" "$folder/$name.dec.trace" || rc=1
     check $rc "model round trip $name"
+    python3 "$here/record_bins.py" "$folder/$name.dec.trace" "$folder/$name.hex" "$folder/$name.bins" \
+        "$folder/$name.summary" >"$folder/$name.bins.log" 2>&1
+    check $? "record bin counts $name"
     python3 "$here/hdr_compare.py" --model "$model" "$f" >"$folder/$name.hdr.log" 2>&1
     check $? "headers $name"
 }
