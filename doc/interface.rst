@@ -349,6 +349,15 @@ valid records of the job run from the record buffer base for exactly
 ``CPL_REC_BYTES`` bytes, and a header section cut this way ends on a record
 boundary. Reserved bits are zero. Signed fields are two's complement.
 
+An overflow in the CTU section stops the writing of records, not the
+decoding. The engine decodes the rest of the picture as usual, so
+``CPL_BINS`` and the engine's bin counters are those of the same job with a
+record buffer large enough for all its records. A slice data error later in
+the picture follows its own rules for the bins counted, and the completion
+still reports ``REC_OVERFLOW``, because that error was detected first.
+``CPL_CYCLES`` of such a job counts the engine's busy cycles as usual, and
+the reference model does not predict it.
+
 Header section
 --------------
 
