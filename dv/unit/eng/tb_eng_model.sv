@@ -47,9 +47,10 @@ class eng_stream;
   int err_beat;
   int err_len = 1;
   int err_count;
-  // Time and address of each error response taken
+  // Time, address and range start of each error response taken
   longint err_times[$];
   longint unsigned err_addrs[$];
+  longint unsigned err_ranges[$];
   int beats;
   int ranges;
   int flushes;
@@ -75,6 +76,7 @@ class eng_stream;
     err_count = 0;
     err_times.delete();
     err_addrs.delete();
+    err_ranges.delete();
     range_end.delete();
     range_time.delete();
     beat_started = 1'b0;
@@ -114,6 +116,7 @@ class eng_stream;
       if (rd_err) begin
         err_times.push_back($time);
         err_addrs.push_back(beat_addr);
+        err_ranges.push_back(range_addr[0]);
         drop_all();
         busy_left = $urandom_range(flush_max, 1);
       end else if (rd_last) begin
@@ -179,6 +182,11 @@ class eng_job;
   longint exp_bins;
   longint unsigned exp_words[$];
   longint unsigned got_words[$];
+  // Access unit in memory, and the model's picture bin count at each CTU-section record
+  longint unsigned au_lo;
+  longint unsigned au_hi;
+  int exp_heads[$];
+  longint exp_dates[$];
   bit opened;
   bit closed;
   bit done;
@@ -188,6 +196,30 @@ class eng_job;
   longint got_cycles;
   // Output time of the first slice end record with a segment error, -1 if none
   longint damage_time = -1;
+endclass
+
+// Where a bitstream read error stopped its segment, against the model's coefficient records
+class eng_read_stop_cover;
+  bit at_close;
+  bit between;
+  bit before_first;
+
+  covergroup read_stop_cg;
+    corner_read_error_at_sub_block_close: coverpoint at_close {bins yes = {1};}
+    cp_read_error_between_records: coverpoint between {bins yes = {1};}
+    cp_read_error_before_first_record: coverpoint before_first {bins yes = {1};}
+  endgroup
+
+  function new();
+    read_stop_cg = new();
+  endfunction
+
+  function void sample(bit at_close, bit between, bit before_first);
+    this.at_close = at_close;
+    this.between = between;
+    this.before_first = before_first;
+    read_stop_cg.sample();
+  endfunction
 endclass
 
 module tb_eng_model;
@@ -217,6 +249,12 @@ module tb_eng_model;
   import "DPI-C" function longint nelmodel_job_word(
     int j,
     int section,
+    int index
+  );
+  import "DPI-C" function int nelmodel_job_start(int j);
+  import "DPI-C" function int nelmodel_job_length(int j);
+  import "DPI-C" function longint nelmodel_job_word_bins(
+    int j,
     int index
   );
 
@@ -620,10 +658,219 @@ module tb_eng_model;
     $fclose(fd);
   endtask
 
+  // First-word offsets of the records of a word list
+  function automatic void record_heads(ref longint unsigned words[$], ref int heads[$]);
+    int at = 0;
+    heads.delete();
+    while (at < words.size()) begin
+      heads.push_back(at);
+      at += int'(words[at][19:8]) + 1;
+    end
+  endfunction
+
+  // Words of record r of a word list, as one string for comparison
+  function automatic string record_text(ref longint unsigned words[$], ref int heads[$], input int r);
+    string text = "";
+    int last = (r + 1 < heads.size()) ? heads[r+1] : words.size();
+    for (int w = heads[r]; w < last; w++) text = {text, $sformatf("%016h ", words[w])};
+    return text;
+  endfunction
+
+  eng_read_stop_cover read_stop_cover;
+  int read_stop_placements;
+  int read_stop_failures;
+  int read_stop_at_close;
+
+  // A bitstream read error stops the segment being decoded. Its earlier segments keep the model's
+  // records. In it, every record completed by the bins counted is written and no other one, so
+  // with N its bins (CPL_BINS less the model's bins of the other segments decoded), N is at least
+  // the model's count at the last coefficient record written and below that at the first one not
+  // written. A later segment is either decoded as in the model or decodes no CTU.
+  task automatic check_read_stop(eng_job job, input string tag);
+    int got_heads[$];
+    int stop = -1;
+    int segment = -1;
+    int got_prev = -1;
+    int exp_prev = -1;
+    int exp_end = -1;
+    int prefix = 0;
+    int extra = 0;
+    int coded = 0;
+    int decoded_later = 0;
+    int coef_written = 0;
+    int coef_total = 0;
+    int first_unwritten;
+    longint base = 0;
+    longint counted;
+    longint lower = 0;
+    longint upper;
+    longint general = -1;
+    bit ok;
+
+    record_heads(job.got_words, got_heads);
+    check(job.exp_heads.size() == job.exp_dates.size() && job.exp_dates.size() > 0, $sformatf(
+          "%s: the model dates every record", tag));
+    if (job.exp_dates.size() == 0) return;
+
+    // The stopped segment ends with a slice end record of status AXI_READ
+    foreach (got_heads[r]) begin
+      longint unsigned head = job.got_words[got_heads[r]];
+      if ((stop < 0) && (head[7:0] == `NEL_REC_SLICE_END) && (head[37:30] == `NEL_ERR_AXI_READ)) begin
+        stop = r;
+        segment = int'(head[29:20]);
+      end
+    end
+    if (stop < 0) begin
+      // Decoding was over before the error arrived: the model's records and bins
+      int first = -1;
+      for (int w = 0; w < job.exp_words.size(); w++) begin
+        longint unsigned expected = job.exp_words[w];
+        if ((w == job.exp_words.size() - 1) && (expected[7:0] == `NEL_REC_PICTURE_END))
+          expected[27:20] = `NEL_ERR_AXI_READ;
+        if ((first < 0) && ((w >= job.got_words.size()) || (job.got_words[w] != expected))) first = w;
+      end
+      $display("%s: bitstream read error after the last segment, %0d bins, model %0d", tag,
+               job.got_bins, job.exp_bins);
+      check((first < 0) && (job.got_words.size() == job.exp_words.size()), $sformatf(
+            "%s: no segment stopped, so every record is the model's, first difference at word %0d",
+            tag, first));
+      check(job.got_bins == job.exp_bins, $sformatf(
+            "%s: no segment stopped, bins %0d, model %0d", tag, job.got_bins, job.exp_bins));
+      return;
+    end
+
+    // The segments before it: the model's records
+    for (int r = stop - 1; r >= 0; r--) begin
+      if ((got_prev < 0) && (job.got_words[got_heads[r]][7:0] == `NEL_REC_SLICE_END)) got_prev = r;
+    end
+    foreach (job.exp_heads[r]) begin
+      longint unsigned head = job.exp_words[job.exp_heads[r]];
+      if ((exp_end < 0) && (head[7:0] == `NEL_REC_SLICE_END) && (int'(head[29:20]) == segment))
+        exp_end = r;
+    end
+    check(exp_end >= 0, $sformatf("%s: the model has segment %0d", tag, segment));
+    if (exp_end < 0) return;
+    for (int r = exp_end - 1; r >= 0; r--) begin
+      if ((exp_prev < 0) && (job.exp_words[job.exp_heads[r]][7:0] == `NEL_REC_SLICE_END)) exp_prev = r;
+    end
+    ok = (got_prev == exp_prev);
+    for (int r = 0; ok && (r <= got_prev); r++) begin
+      ok = record_text(job.got_words, got_heads, r) == record_text(job.exp_words, job.exp_heads, r);
+    end
+    check(ok, $sformatf("%s: the %0d records of the segments before segment %0d are the model's",
+                        tag, exp_prev + 1, segment));
+    if (exp_prev >= 0) base = job.exp_dates[exp_prev];
+    counted = longint'(job.got_bins) - base;
+
+    // The stopped segment: a prefix of the model's records, then at most an AXI_READ CTU end
+    while ((got_prev + 1 + prefix < stop) && (exp_prev + 1 + prefix < exp_end) &&
+           (record_text(job.got_words, got_heads, got_prev + 1 + prefix) ==
+            record_text(job.exp_words, job.exp_heads, exp_prev + 1 + prefix)))
+      prefix++;
+    for (int r = got_prev + 1 + prefix; r < stop; r++) begin
+      longint unsigned head = job.got_words[got_heads[r]];
+      if ((head[7:0] != `NEL_REC_CTU_END) || (head[45:38] != `NEL_ERR_AXI_READ)) extra++;
+    end
+    check(extra == 0 && (stop - got_prev - 1 - prefix) <= 1, $sformatf(
+          "%s: segment %0d keeps %0d model records, then %0d records that are no AXI_READ CTU end",
+          tag, segment, prefix, extra));
+
+    // A later segment decoded with status 0 has the model's records and bins, any other none
+    begin
+      int group = stop + 1;
+      for (int r = stop + 1; r < got_heads.size(); r++) begin
+        longint unsigned head = job.got_words[got_heads[r]];
+        if (head[7:0] == `NEL_REC_SLICE_END) begin
+          int later = int'(head[29:20]);
+          int later_end = -1;
+          int later_prev = -1;
+          foreach (job.exp_heads[e]) begin
+            longint unsigned model_head = job.exp_words[job.exp_heads[e]];
+            if ((later_end < 0) && (model_head[7:0] == `NEL_REC_SLICE_END) &&
+                (int'(model_head[29:20]) == later))
+              later_end = e;
+          end
+          for (int e = later_end - 1; (later_end >= 0) && (e >= 0); e--) begin
+            if ((later_prev < 0) && (job.exp_words[job.exp_heads[e]][7:0] == `NEL_REC_SLICE_END))
+              later_prev = e;
+          end
+          if (head[37:30] == 8'd0) begin
+            ok = (later_end >= 0) && (r - group == later_end - later_prev - 1);
+            for (int k = 0; ok && (group + k <= r); k++) begin
+              ok = record_text(job.got_words, got_heads, group + k) ==
+                  record_text(job.exp_words, job.exp_heads, later_prev + 1 + k);
+            end
+            check(ok, $sformatf("%s: segment %0d after the stopped one decoded as in the model", tag,
+                                later));
+            if (ok) counted -= job.exp_dates[later_end] - ((later_prev >= 0) ? job.exp_dates[later_prev] : 0);
+            decoded_later++;
+          end else begin
+            for (int k = group; k < r; k++) begin
+              longint unsigned item = job.got_words[got_heads[k]];
+              if ((item[7:0] >= `NEL_REC_CTU) && (item[7:0] <= `NEL_REC_PCM)) coded++;
+            end
+          end
+          group = r + 1;
+        end
+      end
+    end
+    check(coded == 0, $sformatf(
+          "%s: %0d records of CTUs in failed segments after the stopped segment", tag, coded));
+    check((got_heads.size() > 0) && (job.got_words[got_heads[$]][7:0] == `NEL_REC_PICTURE_END) &&
+          (job.got_words[got_heads[$]][27:20] == `NEL_ERR_AXI_READ), $sformatf(
+          "%s: picture end record with status AXI_READ", tag));
+
+    // Coefficient records: N from the last written to before the first not written
+    upper = job.exp_dates[exp_end] - base + 1;
+    first_unwritten = exp_prev + 1 + prefix;
+    for (int r = exp_prev + 1; r < exp_end; r++) begin
+      if (job.exp_words[job.exp_heads[r]][7:0] == `NEL_REC_COEF) begin
+        coef_total++;
+        if (r < first_unwritten) begin
+          coef_written++;
+          lower = job.exp_dates[r] - base;
+        end else if (coef_written + 1 == coef_total) begin
+          upper = job.exp_dates[r] - base;
+        end
+      end
+    end
+
+    // Any other record with bins of its own that N reaches is complete, so it is written too;
+    // a PCM record also needs its raw samples, and a record without bins of its own has no date
+    if (first_unwritten < exp_end) begin
+      longint unsigned head = job.exp_words[job.exp_heads[first_unwritten]];
+      longint previous = (first_unwritten > 0) ? job.exp_dates[first_unwritten-1] : 0;
+      if ((head[7:0] != `NEL_REC_PCM) && (job.exp_dates[first_unwritten] > previous))
+        general = job.exp_dates[first_unwritten] - base;
+    end
+
+    read_stop_placements++;
+    ok = (lower <= counted) && (counted < upper);
+    if (!ok) read_stop_failures++;
+    if ((coef_written > 0) && (counted == lower)) read_stop_at_close++;
+    if (read_stop_cover == null) read_stop_cover = new();
+    read_stop_cover.sample((coef_written > 0) && (counted == lower),
+                           (coef_written > 0) && (counted > lower) && (counted < upper),
+                           (coef_written == 0) && (counted < upper));
+    $display(
+        "%s: bitstream read error stops segment %0d at N %0d bins (%0d later segments decoded), %0d of %0d coefficient records written, expected %0d <= N < %0d%s",
+        tag, segment, counted, decoded_later, coef_written, coef_total, lower, upper,
+        ok ? "" : ", FAILED");
+    check(ok, $sformatf(
+          "%s: segment %0d stopped at N %0d bins with %0d of %0d coefficient records written, expected %0d <= N < %0d",
+          tag, segment, counted, coef_written, coef_total, lower, upper));
+    if (general >= 0) begin
+      check(counted < general, $sformatf(
+            "%s: N %0d reaches the %0d bins of the first record not written (type %02h, word %0d of segment %0d)",
+            tag, counted, general, job.exp_words[job.exp_heads[first_unwritten]][7:0],
+            job.exp_heads[first_unwritten], segment));
+    end
+  endtask
+
   // Run one stream file through the model and the engine
   task automatic run_stream(input string path, input string name, input string dump_dir,
                             input int ds_err_beat, input int ds_err_len, input int expect_error,
-                            input bit damage_first);
+                            input bit damage_first, input int bs_err_beat);
     int fd;
     int value;
     int size = 0;
@@ -645,6 +892,7 @@ module tb_eng_model;
     string tag;
 
     int read_failed = 0;
+    int bs_failed = 0;
     int given_up = 0;
     int pic_first = pic_startup.size();
     int seg_first = seg_startup.size();
@@ -654,6 +902,13 @@ module tb_eng_model;
     ds.err_count = 0;
     ds.err_times.delete();
     ds.err_addrs.delete();
+    ds.err_ranges.delete();
+    bs.err_beat = bs_err_beat;
+    bs.err_len = 1;
+    bs.err_count = 0;
+    bs.err_times.delete();
+    bs.err_addrs.delete();
+    bs.err_ranges.delete();
     fd = $fopen(path, "rb");
     check(fd != 0, $sformatf("%s opens", path));
     if (fd == 0) return;
@@ -691,6 +946,8 @@ module tb_eng_model;
       end
       job.exp_err_ctu = 32'(nelmodel_job_err_ctu(j));
       job.exp_bins = nelmodel_job_bins(j);
+      job.au_lo = BS_BASE + nelmodel_job_start(j);
+      job.au_hi = job.au_lo + nelmodel_job_length(j);
       model_bins += job.exp_bins;
       for (int w = 0; w < words; w++) begin
         longint unsigned word = nelmodel_job_word(j, 0, w);
@@ -702,6 +959,8 @@ module tb_eng_model;
       end
       words = nelmodel_job_words(j, 1);
       for (int w = 0; w < words; w++) job.exp_words.push_back(nelmodel_job_word(j, 1, w));
+      record_heads(job.exp_words, job.exp_heads);
+      foreach (job.exp_heads[r]) job.exp_dates.push_back(nelmodel_job_word_bins(j, job.exp_heads[r]));
       jobs.push_back(job);
     end
     $display("%s: %0d bytes, %0d pictures, %0d dispatched, %0d bins in the model", name, size,
@@ -774,6 +1033,25 @@ module tb_eng_model;
         end
       end
       if ((first < 0) && (job.got_words.size() != job.exp_words.size())) first = n;
+
+      // A bitstream read error in the picture's access unit stops its decoding
+      hit = 0;
+      foreach (bs.err_ranges[e]) begin
+        if ((bs.err_ranges[e] >= job.au_lo) && (bs.err_ranges[e] < job.au_hi)) hit = 1;
+      end
+      if (hit) begin
+        bs_failed++;
+        check(job.exp_error == 0, $sformatf("%s: stream for bitstream read errors decodes cleanly",
+                                            tag));
+        check(job.opened && job.closed && job.done, $sformatf("%s: opened, closed and completed",
+                                                              tag));
+        check(job.got_error == `NEL_ERR_AXI_READ, $sformatf(
+              "%s: error %02h after a bitstream read error", tag, job.got_error));
+        check(job.got_err_ctu == 32'hFFFFFFFF, $sformatf(
+              "%s: error CTU %h after a bitstream read error", tag, job.got_err_ctu));
+        check_read_stop(job, tag);
+        continue;
+      end
 
       // A descriptor read error marks the picture AXI_READ unless an error came before it
       hit = 0;
@@ -875,6 +1153,11 @@ module tb_eng_model;
             "%s: bins %0d, model %0d", tag, job.got_bins, job.exp_bins));
     end
 
+    if (bs_err_beat != 0) begin
+      check(bs_failed == 1, $sformatf(
+            "%s: one picture takes the bitstream read error on beat %0d, %0d did", name, bs_err_beat,
+            bs_failed));
+    end
     if (ds_err_beat != 0) begin
       check(read_failed >= 1, $sformatf(
             "%s: %0d pictures take the injected read errors", name, read_failed));
@@ -952,6 +1235,8 @@ module tb_eng_model;
     int damage_first;
     int beat3;
     int len3;
+    int placements;
+    int beats;
     int seed = 1;
     int streams = 0;
 
@@ -1004,11 +1289,28 @@ module tb_eng_model;
       if ((fields == 3) && ($sscanf(option, "expect=%h", expect_error) != 1)) begin
         expect_error = -1;
       end
+      placements = 0;
+      if ((fields == 3) && ($sscanf(option, "bserr=%d", placements) != 1)) placements = 0;
+
+      // Bitstream read errors: a clean run counts the beats, then each run fails one of them
+      if (placements > 0) begin
+        streams++;
+        $display("stream %s: %s, clean run before %0d bitstream read errors", name, path, placements);
+        run_stream(path, name, dump_dir, 0, 1, -1, 1'b0, 0);
+        beats = bs.err_count;
+        for (int k = 0; k < placements; k++) begin
+          int beat = $urandom_range(beats, 1);
+          string run = $sformatf("%s_%0d", name, k);
+          $display("stream %s: %s, bitstream read error on beat %0d of %0d", run, path, beat, beats);
+          run_stream(path, run, dump_dir, 0, 1, -1, 1'b0, beat);
+        end
+        continue;
+      end
       streams++;
       $display("stream %s: %s%s", name, path, (err_beat != 0) ? $sformatf
                (", descriptor read errors on beats %0d to %0d", err_beat, err_beat + err_len - 1)
                : "");
-      run_stream(path, name, dump_dir, err_beat, err_len, expect_error, damage_first != 0);
+      run_stream(path, name, dump_dir, err_beat, err_len, expect_error, damage_first != 0, 0);
     end
     if (fd != 0) $fclose(fd);
     if (trace_fd != 0) $fclose(trace_fd);
@@ -1023,6 +1325,11 @@ module tb_eng_model;
           100.0 * real'(set_pf[k]) / real'(set_busy[k]), 100.0 * set_high_pf[k]);
     end
     $display("%0d streams", streams);
+    if (read_stop_placements > 0) begin
+      $display(
+          "bitstream read errors: %0d segments stopped, %0d at the close of a coefficient record, %0d outside the expected bins",
+          read_stop_placements, read_stop_at_close, read_stop_failures);
+    end
     if (startup_mode) begin
       $display("startup: dispatch to first bin, pictures %s", startup_text(pic_startup, 0));
     end

@@ -153,6 +153,20 @@ ENG_MODEL_ERRORS := \
   wpp_early_rd1~wpp_early~29:1:1 \
   wpp_early_give~wpp_early~29:6:1
 
+# Bitstream read errors: name, stream, placements. After a clean run that counts the stream's
+# bitstream beats, each placement answers one beat drawn from the seed with an error, so the error
+# reaches the engine at a different bin of the picture each time, a few percent of them in the
+# cycle in which a sub-block closes.
+ENG_MODEL_BS_ERRORS := \
+  tsrc64_bs~tsrc64_q22~40 \
+  slices6_bs~slices6~40 \
+  dep16_bs~dep16~25 \
+  wpp16_bs~wpp16~25 \
+  tiles16nu_bs~tiles16nu~25 \
+  pcm16b10_bs~pcm16b10~20 \
+  inter32_bs~inter32~15 \
+  tsrc64_444b8_bs~tsrc64_444b8_q22~15
+
 # 4:2:2 and 4:4:4 natural streams at 8, 10 and 12 bits, in the same fields
 ENG_MODEL_NATURAL += \
   tsrc64_422b8_q22~testsrc2~64x64~keyint=1:qp=22~2~yuv422p \
@@ -213,6 +227,10 @@ $(ENG_MODEL_MANIFEST): $(NELMODEL) dv/unit/eng/unit.mk
 	for spec in $(ENG_MODEL_ERRORS); do \
 	  set -- $$(echo "$$spec" | tr '~' ' '); \
 	  echo "$$1 $(ENG_MODEL_BUILD)/streams/$$2.bin dserr=$$3" >>$@.new; \
+	done; \
+	for spec in $(ENG_MODEL_BS_ERRORS); do \
+	  set -- $$(echo "$$spec" | tr '~' ' '); \
+	  echo "$$1 $(ENG_MODEL_BUILD)/streams/$$2.bin bserr=$$3" >>$@.new; \
 	done
 	@mv $@.new $@
 
