@@ -1591,6 +1591,27 @@ when one of them decodes fewer than 1.0 (QP 22) or 0.8 (QP 37) bins per
 busy cycle, or when a QP 22 stream stalls on prefetch in 10% or more of its
 busy cycles. The libx265 streams measure 0.91 to 1.76 bins per busy cycle.
 
+Eight clean streams (``ENG_MODEL_BS_ERRORS``: 64x64 intra, six slices,
+dependent slices, wavefronts, non-uniform tiles, PCM at 10 bits, P and B
+pictures, and 4:4:4) also take bitstream read errors, 205 runs in all. A
+clean run counts the stream's bitstream beats, and each run then answers
+one beat drawn from the seed with an error response, so the error reaches
+the engine at a different bin each time. The test attributes the error to
+the picture whose access unit holds the failed range, which must complete
+with ``AXI_READ``. The segment whose slice end record carries ``AXI_READ``
+is the stopped one. The segments before it must hold the model's records,
+and each later one the model's records with status 0 or no CTU. The
+stopped segment must hold a prefix of the model's records, at most followed
+by a CTU end record with status ``AXI_READ``. Its bins N, the completion's
+bins less the model's bins of the other segments decoded, must lie from the
+model's bin count at the last coefficient record written (``nelmodel
+--record-bins``) up to below the count at the first one not written. The
+first record not written must also lie past N when it has bins of its own
+and is not a PCM record. The test prints each stopped segment and, at the
+end, how many stopped exactly at the close of a coefficient record, which
+the cover point ``corner_read_error_at_sub_block_close`` of the testbench
+counts.
+
 For longer runs, ``make test_eng_random`` makes ``ENG_RANDOM_COUNT``
 encoder streams (20) with every option drawn from the seeds
 ``ENG_RANDOM_SEED`` (1000) upwards and runs them through the same

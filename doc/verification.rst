@@ -327,7 +327,8 @@ streams of the existing seeds do not change.
    * - ``test_eng_model``
      - engine
      - besides its 4:2:0 streams, twelve libx265 streams of 64x64 and 128x64 in 4:2:2 and 4:4:4 at 8,
-       10 and 12 bits, intra and default GOP, with slices and wavefronts
+       10 and 12 bits, intra and default GOP, with slices and wavefronts; one of the eight streams
+       that take bitstream read errors at drawn beats is a 4:4:4 stream
 
 ``make perf`` also runs ``perf422_q22``, ``perf422_q37``, ``perf444_q22``
 and ``perf444_q37`` (the intra configurations of the 4:2:0 sets at 8, 10

@@ -142,6 +142,7 @@ def run_model(model, path, base, max_width=None, job_sizes=None):
     """Decode a stream with the model and return its per-job summary."""
     records = path + ".records"
     summary = path + ".summary"
+    record_bins = path + ".record_bins"
     limit = ["--max-width", str(max_width)] if max_width else []
 
     # Give the model the jobs as queued when they do not follow the access unit split
@@ -153,7 +154,8 @@ def run_model(model, path, base, max_width=None, job_sizes=None):
                 offset += size
         limit += ["--jobs", path + ".jobs"]
     result = subprocess.run(
-        [model, "decode", path, "--records", records, "--summary", "--bs-base", hex(base)] + limit,
+        [model, "decode", path, "--records", records, "--record-bins", record_bins, "--summary",
+         "--bs-base", hex(base)] + limit,
         stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
     )
     if result.returncode not in (0, 1) or not result.stdout:
@@ -166,7 +168,7 @@ def run_model(model, path, base, max_width=None, job_sizes=None):
         if fields and fields[0] == "job":
             jobs.append({"error": int(fields[3], 16), "err_ctu": int(fields[5], 16),
                          "bins": int(fields[7]), "rec_bytes": int(fields[9])})
-    return records, summary, jobs
+    return records, summary, record_bins, jobs
 
 
 class Manifest:
@@ -183,12 +185,13 @@ class Manifest:
             handle.write(data)
         base = STREAM_BASE + STREAM_STRIDE * len(self.blocks)
         sizes = [len(unit) for unit in units] if explicit else None
-        records, summary, jobs = run_model(self.model, path, base, self.max_width, sizes)
+        records, summary, record_bins, jobs = run_model(self.model, path, base, self.max_width, sizes)
         if len(jobs) != len(units):
             raise SystemExit("top_streams: %s splits into %d jobs, model %d"
                              % (path, len(units), len(jobs)))
         lines = ["stream %s %x" % (os.path.abspath(path), base), "records %s" % os.path.abspath(records),
-                 "summary %s" % os.path.abspath(summary)]
+                 "summary %s" % os.path.abspath(summary),
+                 "record_bins %s" % os.path.abspath(record_bins)]
         offset = 0
         for index, unit in enumerate(units):
             job = jobs[index]
@@ -331,7 +334,7 @@ def make_damaged(args):
                 probe = os.path.join(args.out, "probe.bin")
                 with open(probe, "wb") as handle:
                     handle.write(b"".join(probe_units))
-                _, _, jobs = run_model(args.model, probe, STREAM_BASE)
+                _, _, _, jobs = run_model(args.model, probe, STREAM_BASE)
                 if len(jobs) == len(probe_units) and jobs[-1]["error"] != 0:
                     break
                 damaged = list(damage_kinds(units[1], generator))[index][1]
@@ -1265,7 +1268,7 @@ def make_rext_headers(args):
         path = os.path.join(args.out, "rext_%s_unedited.hevc" % name)
         with open(path, "wb") as handle:
             handle.write(twin)
-        _, _, unedited = run_model(args.model, path, STREAM_BASE)
+        _, _, _, unedited = run_model(args.model, path, STREAM_BASE)
         if unedited[0]["error"] or jobs[index]["bins"] != unedited[0]["bins"]:
             raise SystemExit("top_streams: %s decodes %d bins, the unedited unit %d (error %02x)"
                              % (name, jobs[index]["bins"], unedited[0]["bins"], unedited[0]["error"]))

@@ -633,6 +633,7 @@ module nel_tb;
     int unsigned rec_short_percent = 0;
     int unsigned write_error_percent = 0;
     int unsigned write_errors = 0;
+    int unsigned bs_read_error_percent = 0;
     string stream_dir = "";
     string stream_file = "";
     string spacing;
@@ -645,6 +646,7 @@ module nel_tb;
     void'($value$plusargs("RANDOM_READ_ERRORS=%d", read_error_percent));
     void'($value$plusargs("RANDOM_REC_SHORT=%d", rec_short_percent));
     void'($value$plusargs("RANDOM_WRITE_ERRORS=%d", write_error_percent));
+    void'($value$plusargs("RANDOM_BS_READ_ERRORS=%d", bs_read_error_percent));
     void'($value$plusargs("STREAM_DIR=%s", stream_dir));
     void'($value$plusargs("RANDOM_FILE=%s", stream_file));
     if ($value$plusargs("RANDOM_TILES=%s", spacing))
@@ -712,10 +714,32 @@ module nel_tb;
         end
       end
 
+      // Fail a bitstream read of an engine in the slice data of one clean job, at a byte drawn from
+      // the seed, so the segment stops at a bin that differs from stream to stream
+      if (seed_draw(params.seed, 12) % 100 < bs_read_error_percent) begin
+        nel_job bs_job = jobs[seed_draw(params.seed, 13) % jobs.size()];
+        longint unsigned ranges_lo[$], ranges_hi[$];
+        longint unsigned inner_lo = ((bs_job.bs_addr >> 8) + 1) << 8;
+        longint unsigned inner_hi = ((bs_job.bs_addr + bs_job.bs_len) >> 8) << 8;
+        slice_data_ranges(bs_job, inner_lo, inner_hi, ranges_lo, ranges_hi);
+        if (!bs_job.read_error && bs_job.exp_error == 0 && ranges_lo.size() > 0) begin
+          int unsigned pick = seed_draw(params.seed, 14) % ranges_lo.size();
+          longint unsigned at = ranges_lo[pick] +
+              seed_draw(params.seed, 15) % (ranges_hi[pick] - ranges_lo[pick]);
+          bs_job.bs_read_error = 1;
+          mem.inject_read_error(1, at, at + 1, 1, 0, NUM_ENGINES);
+          read_errors++;
+          read_error = 1;
+          $display("test random: stream %0d bitstream read error at %h in segment data of %s", k, at,
+                   bs_job.name);
+        end
+      end
+
       // Cut the record buffer of one clean job below its record bytes
       if (seed_draw(params.seed, 7) % 100 < rec_short_percent) begin
         nel_job short_job = jobs[seed_draw(params.seed, 8) % jobs.size()];
-        if (!short_job.read_error && short_job.exp_error == 0 && short_job.exp_rec_bytes > 8) begin
+        if (!short_job.read_error && !short_job.bs_read_error && short_job.exp_error == 0 &&
+            short_job.exp_rec_bytes > 8) begin
           short_job.rec_size = 8 * (1 + seed_draw(params.seed, 9) % (short_job.exp_rec_bytes / 8 - 1));
           short_job.rec_short = 1;
 
@@ -739,7 +763,8 @@ module nel_tb;
         nel_job bad = jobs[seed_draw(params.seed, 11) % jobs.size()];
         longint unsigned lo = ((bad.rec_addr + 8 * bad.exp_hdr_words + 255) >> 8) << 8;
         longint unsigned hi = bad.rec_addr + bad.exp_rec_bytes;
-        if (!bad.read_error && !bad.rec_short && bad.exp_error == 0 && hi > lo) begin
+        if (!bad.read_error && !bad.bs_read_error && !bad.rec_short && bad.exp_error == 0 &&
+            hi > lo) begin
           bad.write_error = 1;
           mem.inject_write_error(lo, hi);
           write_errors++;
@@ -849,6 +874,25 @@ module nel_tb;
     end
   endtask
 
+  // Raw data ranges of every slice segment that lie within [lo, hi), from the model's header section
+  task automatic slice_data_ranges(nel_job job, longint unsigned lo, longint unsigned hi,
+                                   ref longint unsigned ranges_lo[$], ref longint unsigned ranges_hi[$]);
+    int unsigned w = 0;
+    while (w < job.exp_hdr_words) begin
+      if (job.exp_words[w][7:0] == 8'h04) begin
+        longint unsigned data_lo = job.exp_words[w+1][39:0];
+        longint unsigned data_hi = job.exp_words[w+2][39:0];
+        if (data_lo < lo) data_lo = lo;
+        if (data_hi > hi) data_hi = hi;
+        if (data_hi > data_lo) begin
+          ranges_lo.push_back(data_lo);
+          ranges_hi.push_back(data_hi);
+        end
+      end
+      w += 1 + job.exp_words[w][19:8];
+    end
+  endtask
+
   // R8: read error on each stream kind with bursts outstanding, each followed by a good job
   task automatic test_read_errors();
     nel_job jobs[$];
@@ -867,6 +911,7 @@ module nel_tb;
 
     // Bitstream stream, in the last slice segment's data while other bursts are outstanding
     jobs[3].read_error = 1;
+    jobs[3].bs_read_error = 1;
     begin
       longint unsigned data_lo, data_hi;
       last_slice_data(jobs[3], data_lo, data_hi);
@@ -900,6 +945,8 @@ module nel_tb;
   task automatic test_overflow();
     nel_job jobs[$];
     nel_job cut_jobs[$];
+    longint unsigned model_bins = 0;
+    longint unsigned engine_bins = 0;
     load_jobs(jobs);
     foreach (jobs[i]) begin
       int unsigned hdr_bytes = 8 * jobs[i].exp_hdr_words;
@@ -954,7 +1001,25 @@ module nel_tb;
       streams.place(cut_jobs[$]);
     end
     check(cut_jobs.size() > 0, "overflow test has jobs to cut");
+
+    // The engines count every bin of a cut job, as with a whole buffer
+    foreach (cut_jobs[i])
+      if (8 * cut_jobs[i].exp_hdr_words <= cut_jobs[i].rec_size) model_bins += cut_jobs[i].exp_bin_count;
+    regs.write(REG_CNT_CLEAR, 32'h1);
     driver.run(cut_jobs);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      logic [31:0] value;
+      regs.read(eng_reg(e, ENG_REG_BINS), value);
+      engine_bins += value;
+      regs.read(eng_reg(e, ENG_BYP_BINS), value);
+      engine_bins += value;
+      regs.read(eng_reg(e, ENG_TRM_BINS), value);
+      engine_bins += value;
+    end
+    $display("test overflow: engine bin counters %0d, model %0d for the jobs dispatched", engine_bins,
+             model_bins);
+    check(engine_bins == model_bins, $sformatf(
+          "engine bin counters %0d over the cut and whole jobs, model %0d", engine_bins, model_bins));
     $display("test overflow: %0d jobs and %0d record words compared", board.compared_jobs,
              board.compared_words);
   endtask

@@ -115,6 +115,10 @@ package nel_tb_pkg;
     int section,
     int index
   );
+  import "DPI-C" function longint nelmodel_job_word_bins(
+    int j,
+    int index
+  );
 
   // One job as software sees it
   class nel_job;
@@ -134,8 +138,15 @@ package nel_tb_pkg;
     int unsigned            exp_bin_count;
     int unsigned            exp_rec_bytes;
 
+    // Picture bin count of the model at each CTU-section record, in record order
+    longint                 exp_dates     [$];
+
     // Injected read error: the completion must report it and the records are not compared
     bit                     read_error;
+
+    // Read error on an engine's bitstream stream: the records and bins of the segment it stops
+    // must agree with the model's record bin counts
+    bit                     bs_read_error;
 
     // Record buffer cut below the model's record bytes: the overflow must be reported
     bit                     rec_short;
@@ -168,6 +179,7 @@ package nel_tb_pkg;
       other.exp_err_ctu = exp_err_ctu;
       other.exp_bin_count = exp_bin_count;
       other.exp_rec_bytes = exp_rec_bytes;
+      other.exp_dates = exp_dates;
       other.rec_short = rec_short;
       other.rec_exact = rec_exact;
       other.write_error = write_error;
@@ -194,6 +206,7 @@ package nel_tb_pkg;
     longint unsigned                           rerr_lo                   [      $];
     longint unsigned                           rerr_hi                   [      $];
     int                                        rerr_id                   [      $];
+    int                                        rerr_id_last              [      $];
     int unsigned                               rerr_count                [      $];
     bit                                        rerr_busy                 [      $];
     int unsigned                               rerr_outstanding          [      $];
@@ -268,20 +281,22 @@ package nel_tb_pkg;
       return -1;
     endfunction
 
-    // Fail the next COUNT bursts of ID (-1 any) that touch [lo, hi), only while another burst of
-    // the same ID is outstanding when BUSY is set
+    // Fail the next COUNT bursts of ID (-1 any, or the IDs up to ID_LAST) that touch [lo, hi),
+    // only while another burst of the same ID is outstanding when BUSY is set
     function void inject_read_error(int id, longint unsigned lo, longint unsigned hi,
-                                    int unsigned count = 1, bit busy = 0);
+                                    int unsigned count = 1, bit busy = 0, int id_last = -1);
       rerr_lo.push_back(lo);
       rerr_hi.push_back(hi);
       rerr_id.push_back(id);
+      rerr_id_last.push_back(id_last < id ? id : id_last);
       rerr_count.push_back(count);
       rerr_busy.push_back(busy);
     endfunction
 
     function bit take_read_error(int unsigned id, longint unsigned lo, longint unsigned hi);
       foreach (rerr_lo[i]) begin
-        if (rerr_count[i] > 0 && (rerr_id[i] < 0 || rerr_id[i] == id) && lo < rerr_hi[i]
+        if (rerr_count[i] > 0 && (rerr_id[i] < 0 || (id >= rerr_id[i] && id <= rerr_id_last[i]))
+            && lo < rerr_hi[i]
             && hi > rerr_lo[i] && (!rerr_busy[i] || rd_addr[id].size() > 0)) begin
           rerr_count[i]--;
           rerr_hits++;
@@ -322,6 +337,7 @@ package nel_tb_pkg;
       rerr_lo.delete();
       rerr_hi.delete();
       rerr_id.delete();
+      rerr_id_last.delete();
       rerr_count.delete();
       rerr_busy.delete();
     endfunction
@@ -608,6 +624,7 @@ package nel_tb_pkg;
     bit              rec_skew;
     string           block_records;
     string           block_summary;
+    string           block_record_bins;
 
     function new(nel_mem mem);
       this.mem = mem;
@@ -664,6 +681,31 @@ package nel_tb_pkg;
       return 1;
     endfunction
 
+    // Record bin counts of every job, from the model's record bin file
+    static function bit load_record_bins(string path, nel_job jobs[$]);
+      int fd;
+      string line;
+      int index = -1;
+      int number;
+      int unsigned offset;
+      longint count;
+      fd = $fopen(path, "r");
+      if (fd == 0) return 0;
+      while ($fgets(
+          line, fd
+      )) begin
+        if (line.len() == 0) continue;
+        if (line.substr(0, 0) == "#") begin
+          if ($sscanf(line, "# job %d", number) == 1) index = number;
+          continue;
+        end
+        if (index < 0 || index >= jobs.size()) continue;
+        if ($sscanf(line, "%d %d", offset, count) == 2) jobs[index].exp_dates.push_back(count);
+      end
+      $fclose(fd);
+      return 1;
+    endfunction
+
     // Expected completions, from the model's summary lines
     static function bit load_summary(string path, nel_job jobs[$]);
       int fd;
@@ -695,7 +737,8 @@ package nel_tb_pkg;
       return 1;
     endfunction
 
-    // Manifest lines: stream PATH BASE, records PATH, summary PATH, job OFFSET LENGTH SIZE NAME
+    // Manifest lines: stream PATH BASE, records PATH, summary PATH, record_bins PATH,
+    // job OFFSET LENGTH SIZE NAME
     function void load_manifest(string manifest, ref nel_job jobs[$]);
       int fd;
       string line;
@@ -715,6 +758,7 @@ package nel_tb_pkg;
         if ($sscanf(line, "stream %s %h", path, base) == 2) begin
           if (block.size() > 0) block_index++;
           finish_block(block, jobs);
+          block_record_bins = "";
           bytes.delete();
           check(read_bytes(path, bytes), $sformatf("stream %s opens", path));
           mem.load(base, bytes);
@@ -722,6 +766,8 @@ package nel_tb_pkg;
           block_records = path;
         end else if ($sscanf(line, "summary %s", path) == 1) begin
           block_summary = path;
+        end else if ($sscanf(line, "record_bins %s", path) == 1) begin
+          block_record_bins = path;
         end else if ($sscanf(line, "job %d %d %d %s", offset, length, size, name) == 4) begin
           nel_job job = new();
           job.bs_addr = base + offset;
@@ -740,6 +786,9 @@ package nel_tb_pkg;
       if (block.size() == 0) return;
       check(load_records(block_records, block), $sformatf("records %s open", block_records));
       check(load_summary(block_summary, block), $sformatf("summary %s opens", block_summary));
+      if (block_record_bins != "")
+        check(load_record_bins(block_record_bins, block), $sformatf(
+              "record bins %s open", block_record_bins));
       foreach (block[i]) begin
         check(block[i].exp_known, $sformatf("%s has a model completion", block[i].name));
         jobs.push_back(block[i]);
@@ -779,6 +828,8 @@ package nel_tb_pkg;
         job.exp_hdr_words = words;
         words = nelmodel_job_words(j, 1);
         for (int w = 0; w < words; w++) job.exp_words.push_back(nelmodel_job_word(j, 1, w));
+        for (int w = 0; w < words; w += 1 + job.exp_words[job.exp_hdr_words+w][19:8])
+          job.exp_dates.push_back(nelmodel_job_word_bins(j, w));
         job.exp_rec_bytes = 8 * job.exp_words.size();
         job.rec_size = ((job.exp_rec_bytes * 5 / 4) + 4096 + 63) & ~32'h3F;
         jobs.push_back(job);
@@ -1074,11 +1125,12 @@ package nel_tb_pkg;
       if (done.engine < 16) engine_jobs[done.engine]++;
       check(done.engine < num_engines || done.engine == 15, $sformatf(
             "%s: engine %0d exists", job.name, done.engine));
-      if (job.read_error) begin
+      if (job.read_error || job.bs_read_error) begin
         check(done.error == ERR_AXI_READ, $sformatf(
               "%s: read error reported, got %h", job.name, done.error));
         check(done.err_ctu == 32'hFFFF_FFFF, $sformatf("%s: read error not tied to a CTU", job.name
               ));
+        if (job.bs_read_error) check_read_stop(job, done);
         check_ctu_section(job, done, 0);
         compared_jobs++;
         return;
@@ -1145,6 +1197,193 @@ package nel_tb_pkg;
       compared_jobs++;
     endfunction
 
+    // First-word offsets of the records of a word list
+    static function void record_heads(logic [63:0] words[$], ref int heads[$]);
+      int at = 0;
+      heads.delete();
+      while (at < words.size()) begin
+        heads.push_back(at);
+        at += int'(words[at][19:8]) + 1;
+      end
+    endfunction
+
+    // Words of record r of a word list, as one string for comparison
+    static function string record_text(logic [63:0] words[$], int heads[$], int r);
+      string text = "";
+      int last = (r + 1 < heads.size()) ? heads[r+1] : words.size();
+      for (int w = heads[r]; w < last; w++) text = {text, $sformatf("%016h ", words[w])};
+      return text;
+    endfunction
+
+    // Segments stopped by a bitstream read error, and those stopped where the sub-block closed
+    int unsigned read_stops;
+    int unsigned read_stops_at_close;
+
+    // A bitstream read error stops the segment being decoded. Its earlier segments keep the model's
+    // records, and a later segment is decoded as in the model or decodes no CTU. In the stopped
+    // segment every record completed by the bins counted is written and no other one, so with N
+    // its bins (CPL_BINS less the model's bins of the other segments decoded), N is at least the
+    // model's count at the last coefficient record written and below that at the first one not
+    // written.
+    function void check_read_stop(nel_job job, nel_completion done);
+      logic [63:0] got[$];
+      logic [63:0] exp[$];
+      int got_heads[$];
+      int exp_heads[$];
+      int stop = -1;
+      int segment = -1;
+      int got_prev = -1;
+      int exp_prev = -1;
+      int exp_end = -1;
+      int prefix = 0;
+      int extra = 0;
+      int coded = 0;
+      int decoded_later = 0;
+      int coef_written = 0;
+      int coef_total = 0;
+      int group;
+      int first_unwritten;
+      longint base = 0;
+      longint counted;
+      longint lower = 0;
+      longint upper;
+      longint general = -1;
+      bit ok;
+
+      // The header section is the model's, the CTU section runs to the completion's byte count
+      for (int w = 0; w < job.exp_hdr_words; w++)
+        check(mem.peek_word(job.rec_addr + 8 * w) === job.exp_words[w], $sformatf(
+              "%s: header word %0d is the model's", job.name, w));
+      for (int a = 8 * job.exp_hdr_words; a + 8 <= done.rec_bytes; a += 8)
+        got.push_back(mem.peek_word(job.rec_addr + a));
+      for (int w = job.exp_hdr_words; w < job.exp_words.size(); w++) exp.push_back(job.exp_words[w]);
+      record_heads(got, got_heads);
+      record_heads(exp, exp_heads);
+      check(exp_heads.size() == job.exp_dates.size() && exp_heads.size() > 0, $sformatf(
+            "%s: the model gives the bin count of each of its %0d CTU-section records, %0d given",
+            job.name, exp_heads.size(), job.exp_dates.size()));
+      if (exp_heads.size() != job.exp_dates.size() || exp_heads.size() == 0) return;
+
+      // The stopped segment ends with a slice end record of status AXI_READ
+      foreach (got_heads[r]) begin
+        logic [63:0] head = got[got_heads[r]];
+        if (stop < 0 && head[7:0] == 8'h17 && head[37:30] == ERR_AXI_READ) begin
+          stop = r;
+          segment = int'(head[29:20]);
+        end
+      end
+      if (stop < 0) begin
+        $display("%s: bitstream read error after the last segment, %0d bins, model %0d", job.name,
+                 done.bin_count, job.exp_bin_count);
+        check(done.bin_count == job.exp_bin_count, $sformatf(
+              "%s: no segment stopped, bins %0d, model %0d", job.name, done.bin_count,
+              job.exp_bin_count));
+        return;
+      end
+
+      // The segments before it: the model's records
+      for (int r = stop - 1; r >= 0; r--)
+        if (got_prev < 0 && got[got_heads[r]][7:0] == 8'h17) got_prev = r;
+      foreach (exp_heads[r]) begin
+        logic [63:0] head = exp[exp_heads[r]];
+        if (exp_end < 0 && head[7:0] == 8'h17 && int'(head[29:20]) == segment) exp_end = r;
+      end
+      check(exp_end >= 0, $sformatf("%s: the model has segment %0d", job.name, segment));
+      if (exp_end < 0) return;
+      for (int r = exp_end - 1; r >= 0; r--)
+        if (exp_prev < 0 && exp[exp_heads[r]][7:0] == 8'h17) exp_prev = r;
+      ok = got_prev == exp_prev;
+      for (int r = 0; ok && r <= got_prev; r++)
+        ok = record_text(got, got_heads, r) == record_text(exp, exp_heads, r);
+      check(ok, $sformatf("%s: the %0d records of the segments before segment %0d are the model's",
+                          job.name, exp_prev + 1, segment));
+      if (exp_prev >= 0) base = job.exp_dates[exp_prev];
+      counted = longint'(done.bin_count) - base;
+
+      // The stopped segment: a prefix of the model's records, then at most an AXI_READ CTU end
+      while (got_prev + 1 + prefix < stop && exp_prev + 1 + prefix < exp_end &&
+             record_text(got, got_heads, got_prev + 1 + prefix) ==
+             record_text(exp, exp_heads, exp_prev + 1 + prefix))
+        prefix++;
+      for (int r = got_prev + 1 + prefix; r < stop; r++) begin
+        logic [63:0] head = got[got_heads[r]];
+        if (head[7:0] != 8'h16 || head[45:38] != ERR_AXI_READ) extra++;
+      end
+      check(extra == 0 && stop - got_prev - 1 - prefix <= 1, $sformatf(
+            "%s: segment %0d keeps %0d model records, then %0d records that are no AXI_READ CTU end",
+            job.name, segment, prefix, extra));
+
+      // A later segment decoded with status 0 has the model's records and bins, any other none
+      group = stop + 1;
+      for (int r = stop + 1; r < got_heads.size(); r++) begin
+        logic [63:0] head = got[got_heads[r]];
+        if (head[7:0] == 8'h17) begin
+          int later = int'(head[29:20]);
+          int later_end = -1;
+          int later_prev = -1;
+          foreach (exp_heads[e])
+            if (later_end < 0 && exp[exp_heads[e]][7:0] == 8'h17 && int'(exp[exp_heads[e]][29:20]) == later)
+              later_end = e;
+          for (int e = later_end - 1; later_end >= 0 && e >= 0; e--)
+            if (later_prev < 0 && exp[exp_heads[e]][7:0] == 8'h17) later_prev = e;
+          if (head[37:30] == 8'd0) begin
+            ok = later_end >= 0 && r - group == later_end - later_prev - 1;
+            for (int k = 0; ok && group + k <= r; k++)
+              ok = record_text(got, got_heads, group + k) == record_text(exp, exp_heads, later_prev + 1 + k);
+            check(ok, $sformatf("%s: segment %0d after the stopped one decoded as in the model",
+                                job.name, later));
+            if (ok) counted -= job.exp_dates[later_end] - (later_prev >= 0 ? job.exp_dates[later_prev] : 0);
+            decoded_later++;
+          end else begin
+            for (int k = group; k < r; k++)
+              if (got[got_heads[k]][7:0] >= 8'h10 && got[got_heads[k]][7:0] <= 8'h15) coded++;
+          end
+          group = r + 1;
+        end
+      end
+      check(coded == 0, $sformatf(
+            "%s: %0d records of CTUs in failed segments after the stopped segment", job.name, coded));
+
+      // Coefficient records: N from the last written to before the first not written
+      upper = job.exp_dates[exp_end] - base + 1;
+      first_unwritten = exp_prev + 1 + prefix;
+      for (int r = exp_prev + 1; r < exp_end; r++) begin
+        if (exp[exp_heads[r]][7:0] == 8'h14) begin
+          coef_total++;
+          if (r < first_unwritten) begin
+            coef_written++;
+            lower = job.exp_dates[r] - base;
+          end else if (coef_written + 1 == coef_total) begin
+            upper = job.exp_dates[r] - base;
+          end
+        end
+      end
+
+      // Any other record with bins of its own that N reaches is complete, so it is written too;
+      // a PCM record also needs its raw samples, and a record without bins of its own has no date
+      if (first_unwritten < exp_end) begin
+        longint previous = first_unwritten > 0 ? job.exp_dates[first_unwritten-1] : 0;
+        if (exp[exp_heads[first_unwritten]][7:0] != 8'h15 && job.exp_dates[first_unwritten] > previous)
+          general = job.exp_dates[first_unwritten] - base;
+      end
+
+      read_stops++;
+      if (coef_written > 0 && counted == lower) read_stops_at_close++;
+      ok = lower <= counted && counted < upper;
+      $display(
+          "%s: bitstream read error stops segment %0d at N %0d bins (%0d later segments decoded), %0d of %0d coefficient records written, expected %0d <= N < %0d%s",
+          job.name, segment, counted, decoded_later, coef_written, coef_total, lower, upper,
+          ok ? "" : ", FAILED");
+      check(ok, $sformatf(
+            "%s: segment %0d stopped at N %0d bins with %0d of %0d coefficient records written, expected %0d <= N < %0d",
+            job.name, segment, counted, coef_written, coef_total, lower, upper));
+      if (general >= 0)
+        check(counted < general, $sformatf(
+              "%s: N %0d reaches the %0d bins of the first record not written (type %02h, record %0d of segment %0d)",
+              job.name, counted, general, exp[exp_heads[first_unwritten]][7:0],
+              first_unwritten - exp_prev - 1, segment));
+    endfunction
+
     // Bytes of the model's records that fit the job's buffer whole, counted from the base
     function int unsigned fitting_bytes(nel_job job);
       int unsigned words = 0;
@@ -1170,6 +1409,12 @@ package nel_tb_pkg;
       if (8 * job.exp_hdr_words > job.rec_size)
         check(done.engine == 15 && done.bin_count == 0 && done.cycles == 0, $sformatf(
               "%s: header section overflow not dispatched", job.name));
+
+      // An overflow in the CTU section stops the writing of records, not the decoding
+      if (8 * job.exp_hdr_words <= job.rec_size)
+        check(done.bin_count == job.exp_bin_count, $sformatf(
+              "%s: bins %0d after the record overflow, model %0d with a whole buffer", job.name,
+              done.bin_count, job.exp_bin_count));
 
       // Whole records only, up to the completion's byte count, and nothing written after them
       if (job.rec_exact) begin
