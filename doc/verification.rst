@@ -461,7 +461,12 @@ that module. The target also fails when a file there appears in no build.
 The stream cover points of the random top-level tests (encoder options,
 record kinds, escape codes and the corner cases of the requirements) are
 covergroups of the testbench in ``dv/tb/nel_stream_cov.sv``, described in
-``dv/tb/README.rst``.
+``dv/tb/README.rst``. The engine test's covergroup ``read_stop_cg`` in
+``dv/unit/eng/tb_eng_model.sv`` holds
+``corner_read_error_at_sub_block_close``, hit when a bitstream read error
+stops a segment exactly at the model's bin count of the last coefficient
+record written, and two bins for a stop between coefficient records and
+before the segment's first one.
 
 Results
 -------
