@@ -5,7 +5,10 @@ import argparse
 import sys
 
 REC_COEF = 0x14
-REC_SLICE_END = 0x17
+
+# Contexts of coded_sub_block_flag and sig_coeff_flag, which open a sub-block's bins
+CTX_CSBF = 78
+CTX_GT1 = 124
 
 
 def read_jobs(path, parse):
@@ -53,7 +56,8 @@ def records_in(words):
 
 
 def trace_runs(path):
-    """Per job: bins counted, and the bin counts at the start and end of each residual coding."""
+    """Per job: bins counted, the bin counts at the start and end of each residual coding, and the
+    bins that can open a sub-block."""
     jobs = {}
     bins = 0
     runs = []
@@ -65,10 +69,12 @@ def trace_runs(path):
             current = int(line.split()[2])
             runs = []
             bins = 0
-            jobs[current] = [runs, 0]
+            jobs[current] = [runs, 0, set()]
         elif kind in ("R", "B", "T"):
             bins += 1
             jobs[current][1] = bins
+            if kind == "R" and CTX_CSBF <= int(line.split()[1]) < CTX_GT1:
+                jobs[current][2].add(bins)
         elif kind == "X":
             start = bins
         elif kind == "E":
@@ -96,7 +102,7 @@ def main():
     failures = 0
     records = 0
     for job, job_words in words.items():
-        runs, traced = trace.get(job, [[], 0])
+        runs, traced, openers = trace.get(job, [[], 0, set()])
         date = dict(dates.get(job, []))
         problems = []
 
@@ -125,14 +131,17 @@ def main():
         if job_words and last != totals.get(job, -1):
             problems.append("last record at %d bins, summary %d" % (last, totals.get(job, -1)))
 
-        # Each residual coding holds coefficient records, the last at its last bin
+        # Each residual coding holds coefficient records after its first bin, each one at the last bin
+        # of a sub-block: the coding's last bin, or a bin followed by a coded_sub_block_flag or a
+        # sig_coeff_flag of the next sub-block
         index = 0
         for start, end in runs:
             inside = []
             while index < len(coef_dates) and coef_dates[index] <= end:
                 inside.append(coef_dates[index])
                 index += 1
-            if not inside or inside[0] <= start or inside[-1] != end:
+            closing = all(date == end or date + 1 in openers for date in inside)
+            if not inside or inside[0] <= start or not closing:
                 problems.append("residual coding of bins %d to %d holds coefficient records at %s"
                                 % (start + 1, end, inside))
                 break
