@@ -1593,9 +1593,10 @@ busy cycles. The libx265 streams measure 0.91 to 1.76 bins per busy cycle.
 
 Eight clean streams (``ENG_MODEL_BS_ERRORS``: 64x64 intra, six slices,
 dependent slices, wavefronts, non-uniform tiles, PCM at 10 bits, P and B
-pictures, and 4:4:4) also take bitstream read errors, 205 runs in all. A
-clean run counts the stream's bitstream beats, and each run then answers
-one beat drawn from the seed with an error response, so the error reaches
+pictures, and 4:4:4) also take bitstream read errors, 205 runs in all, in a
+second simulation of the same target. A clean run counts the stream's
+bitstream beats, and each run then answers one beat drawn from the seed
+with an error response, so the error reaches
 the engine at a different bin each time. The test attributes the error to
 the picture whose access unit holds the failed range, which must complete
 with ``AXI_READ``. The segment whose slice end record carries ``AXI_READ``

@@ -1237,6 +1237,8 @@ module tb_eng_model;
     int len3;
     int placements;
     int beats;
+    int beat;
+    string run;
     int seed = 1;
     int streams = 0;
 
@@ -1299,8 +1301,8 @@ module tb_eng_model;
         run_stream(path, name, dump_dir, 0, 1, -1, 1'b0, 0);
         beats = bs.err_count;
         for (int k = 0; k < placements; k++) begin
-          int beat = $urandom_range(beats, 1);
-          string run = $sformatf("%s_%0d", name, k);
+          beat = $urandom_range(beats, 1);
+          run = $sformatf("%s_%0d", name, k);
           $display("stream %s: %s, bitstream read error on beat %0d of %0d", run, path, beat, beats);
           run_stream(path, run, dump_dir, 0, 1, -1, 1'b0, beat);
         end

@@ -195,6 +195,7 @@ eng_natural = for spec in $(1); do \
 	done;
 
 ENG_MODEL_MANIFEST := $(ENG_MODEL_BUILD)/streams.txt
+ENG_MODEL_BS_MANIFEST := $(ENG_MODEL_BUILD)/bs_errors.txt
 
 $(ENG_MODEL_BUILD)/files.f: $(ENG_MODEL_RTL) $(ENG_MODEL_DV) dv/unit/eng/unit.mk
 	@mkdir -p $(dir $@)
@@ -228,9 +229,10 @@ $(ENG_MODEL_MANIFEST): $(NELMODEL) dv/unit/eng/unit.mk
 	  set -- $$(echo "$$spec" | tr '~' ' '); \
 	  echo "$$1 $(ENG_MODEL_BUILD)/streams/$$2.bin dserr=$$3" >>$@.new; \
 	done; \
+	rm -f $(ENG_MODEL_BS_MANIFEST); \
 	for spec in $(ENG_MODEL_BS_ERRORS); do \
 	  set -- $$(echo "$$spec" | tr '~' ' '); \
-	  echo "$$1 $(ENG_MODEL_BUILD)/streams/$$2.bin bserr=$$3" >>$@.new; \
+	  echo "$$1 $(ENG_MODEL_BUILD)/streams/$$2.bin bserr=$$3" >>$(ENG_MODEL_BS_MANIFEST); \
 	done
 	@mv $@.new $@
 
@@ -241,7 +243,13 @@ test_eng_model: $(ENG_MODEL_BUILD)/files.f $(ENG_MODEL_MANIFEST)
 	@{ $(call sim_run,tb_eng_model,$<,$(MODEL_DPI),$(SEED)) +MANIFEST=$(ENG_MODEL_MANIFEST) \
 	   +DUMP=$(ENG_MODEL_BUILD)/diff $(ENG_MODEL_ARGS); echo $$? >$(ENG_MODEL_BUILD)/status; } 2>&1 | \
 	   tee $(ENG_MODEL_BUILD)/sim.log | grep -E "^(stream|perf|FAIL|[0-9]+ (passed|streams))|Error|error" ; true
-	@test "$$(cat $(ENG_MODEL_BUILD)/status)" = 0 && grep -q "^[1-9][0-9]* passed, 0 failed" $(ENG_MODEL_BUILD)/sim.log
+	@echo "test_eng_model: bitstream read errors, seed $(SEED)"
+	@{ $(call sim_run,tb_eng_model,$<,$(MODEL_DPI),$(SEED)) +MANIFEST=$(ENG_MODEL_BS_MANIFEST) \
+	   +DUMP=$(ENG_MODEL_BUILD)/diff $(ENG_MODEL_ARGS); echo $$? >$(ENG_MODEL_BUILD)/bs_status; } 2>&1 | \
+	   tee $(ENG_MODEL_BUILD)/bs_errors.log | \
+	   grep -E "^(stream .*FAILED|.*stops segment.*FAILED|FAIL|bitstream read errors|[0-9]+ (passed|streams))|Error|error" ; true
+	@test "$$(cat $(ENG_MODEL_BUILD)/status)" = 0 && grep -q "^[1-9][0-9]* passed, 0 failed" $(ENG_MODEL_BUILD)/sim.log && \
+	 test "$$(cat $(ENG_MODEL_BUILD)/bs_status)" = 0 && grep -q "^[1-9][0-9]* passed, 0 failed" $(ENG_MODEL_BUILD)/bs_errors.log
 
 UNIT_TESTS += test_eng_model
 
