@@ -327,7 +327,8 @@ streams of the existing seeds do not change.
    * - ``test_eng_model``
      - engine
      - besides its 4:2:0 streams, twelve libx265 streams of 64x64 and 128x64 in 4:2:2 and 4:4:4 at 8,
-       10 and 12 bits, intra and default GOP, with slices and wavefronts
+       10 and 12 bits, intra and default GOP, with slices and wavefronts; one of the eight streams
+       that take bitstream read errors at drawn beats is a 4:4:4 stream
 
 ``make perf`` also runs ``perf422_q22``, ``perf422_q37``, ``perf444_q22``
 and ``perf444_q37`` (the intra configurations of the 4:2:0 sets at 8, 10
@@ -460,7 +461,12 @@ that module. The target also fails when a file there appears in no build.
 The stream cover points of the random top-level tests (encoder options,
 record kinds, escape codes and the corner cases of the requirements) are
 covergroups of the testbench in ``dv/tb/nel_stream_cov.sv``, described in
-``dv/tb/README.rst``.
+``dv/tb/README.rst``. The engine test's covergroup ``read_stop_cg`` in
+``dv/unit/eng/tb_eng_model.sv`` holds
+``corner_read_error_at_sub_block_close``, hit when a bitstream read error
+stops a segment exactly at the model's bin count of the last coefficient
+record written, and two bins for a stop between coefficient records and
+before the segment's first one.
 
 Results
 -------

@@ -153,6 +153,20 @@ ENG_MODEL_ERRORS := \
   wpp_early_rd1~wpp_early~29:1:1 \
   wpp_early_give~wpp_early~29:6:1
 
+# Bitstream read errors: name, stream, placements. After a clean run that counts the stream's
+# bitstream beats, each placement answers one beat drawn from the seed with an error, so the error
+# reaches the engine at a different bin of the picture each time, a few percent of them in the
+# cycle in which a sub-block closes.
+ENG_MODEL_BS_ERRORS := \
+  tsrc64_bs~tsrc64_q22~40 \
+  slices6_bs~slices6~40 \
+  dep16_bs~dep16~25 \
+  wpp16_bs~wpp16~25 \
+  tiles16nu_bs~tiles16nu~25 \
+  pcm16b10_bs~pcm16b10~20 \
+  inter32_bs~inter32~15 \
+  tsrc64_444b8_bs~tsrc64_444b8_q22~15
+
 # 4:2:2 and 4:4:4 natural streams at 8, 10 and 12 bits, in the same fields
 ENG_MODEL_NATURAL += \
   tsrc64_422b8_q22~testsrc2~64x64~keyint=1:qp=22~2~yuv422p \
@@ -181,6 +195,7 @@ eng_natural = for spec in $(1); do \
 	done;
 
 ENG_MODEL_MANIFEST := $(ENG_MODEL_BUILD)/streams.txt
+ENG_MODEL_BS_MANIFEST := $(ENG_MODEL_BUILD)/bs_errors.txt
 
 $(ENG_MODEL_BUILD)/files.f: $(ENG_MODEL_RTL) $(ENG_MODEL_DV) dv/unit/eng/unit.mk
 	@mkdir -p $(dir $@)
@@ -213,6 +228,11 @@ $(ENG_MODEL_MANIFEST): $(NELMODEL) dv/unit/eng/unit.mk
 	for spec in $(ENG_MODEL_ERRORS); do \
 	  set -- $$(echo "$$spec" | tr '~' ' '); \
 	  echo "$$1 $(ENG_MODEL_BUILD)/streams/$$2.bin dserr=$$3" >>$@.new; \
+	done; \
+	rm -f $(ENG_MODEL_BS_MANIFEST); \
+	for spec in $(ENG_MODEL_BS_ERRORS); do \
+	  set -- $$(echo "$$spec" | tr '~' ' '); \
+	  echo "$$1 $(ENG_MODEL_BUILD)/streams/$$2.bin bserr=$$3" >>$(ENG_MODEL_BS_MANIFEST); \
 	done
 	@mv $@.new $@
 
@@ -223,7 +243,13 @@ test_eng_model: $(ENG_MODEL_BUILD)/files.f $(ENG_MODEL_MANIFEST)
 	@{ $(call sim_run,tb_eng_model,$<,$(MODEL_DPI),$(SEED)) +MANIFEST=$(ENG_MODEL_MANIFEST) \
 	   +DUMP=$(ENG_MODEL_BUILD)/diff $(ENG_MODEL_ARGS); echo $$? >$(ENG_MODEL_BUILD)/status; } 2>&1 | \
 	   tee $(ENG_MODEL_BUILD)/sim.log | grep -E "^(stream|perf|FAIL|[0-9]+ (passed|streams))|Error|error" ; true
-	@test "$$(cat $(ENG_MODEL_BUILD)/status)" = 0 && grep -q "^[1-9][0-9]* passed, 0 failed" $(ENG_MODEL_BUILD)/sim.log
+	@echo "test_eng_model: bitstream read errors, seed $(SEED)"
+	@{ $(call sim_run,tb_eng_model,$<,$(MODEL_DPI),$(SEED)) +MANIFEST=$(ENG_MODEL_BS_MANIFEST) \
+	   +DUMP=$(ENG_MODEL_BUILD)/diff $(ENG_MODEL_ARGS); echo $$? >$(ENG_MODEL_BUILD)/bs_status; } 2>&1 | \
+	   tee $(ENG_MODEL_BUILD)/bs_errors.log | \
+	   grep -E "^(stream .*FAILED|.*stops segment.*FAILED|FAIL|bitstream read errors|[0-9]+ (passed|streams))|Error|error" ; true
+	@test "$$(cat $(ENG_MODEL_BUILD)/status)" = 0 && grep -q "^[1-9][0-9]* passed, 0 failed" $(ENG_MODEL_BUILD)/sim.log && \
+	 test "$$(cat $(ENG_MODEL_BUILD)/bs_status)" = 0 && grep -q "^[1-9][0-9]* passed, 0 failed" $(ENG_MODEL_BUILD)/bs_errors.log
 
 UNIT_TESTS += test_eng_model
 
