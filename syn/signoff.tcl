@@ -29,3 +29,15 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts "signoff: nets $nets unrouted $unrouted"
+
+# Report the three worst setup paths from the arithmetic decoder at the slow corner
+set decoder [get_cells -quiet {*u_ade.range_reg* *u_ade.offset_reg* *u_ade.mult* *u_feed.off_reg*}]
+if { [llength $decoder] > 0 } {
+  set paths [find_timing_paths -from $decoder -path_delay max -corner WC \
+    -group_path_count 3 -endpoint_path_count 1 -unique_paths_to_endpoint]
+  foreach path $paths {
+    puts [format "signoff: decoder path %s to %s slack %.1f" \
+      [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]] [get_property $path slack]]
+  }
+}
