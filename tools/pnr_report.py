@@ -65,6 +65,8 @@ def main():
             failures.append(f"negative setup slack at {corner}")
         if float(hold) < 0:
             failures.append(f"negative hold slack at {corner}")
+    for number, path in enumerate(re.findall(r"signoff: decoder path (.+)", signoff), 1):
+        figures[f"decoder path {number}"] = path
     match = re.search(r"signoff: nets (\d+) unrouted (\d+)", signoff)
     if match:
         figures["unrouted nets"] = int(match.group(2))
