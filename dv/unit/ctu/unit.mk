@@ -7,7 +7,7 @@ CTU_UNIT_SOURCES := rtl/common/nel_ram_hold.v rtl/common/nel_ram_dp.v rtl/eng/ne
   rtl/eng/nel_ctu_walk.v rtl/eng/nel_ctu_nbr.v rtl/eng/nel_ctu_ipm.v rtl/eng/nel_ctu_sao.v \
   rtl/eng/nel_ctu_intra.v rtl/eng/nel_ctu_tt_cand.v rtl/eng/nel_ctu_tt.v rtl/eng/nel_ctu_pu.v \
   rtl/eng/nel_ctu_cand_qt.v rtl/eng/nel_ctu_cand.v rtl/eng/nel_ctu_ctl.v rtl/eng/nel_ctu.v \
-  dv/checkers/nel_ctu_chk.sv $(CTU_UNIT_DIR)/tb_ctu.sv
+  dv/checkers/nel_ctu_chk.sv dv/checkers/nel_ctu_ipm_chk.sv $(CTU_UNIT_DIR)/tb_ctu.sv
 CTU_CASES := split16 pcm sao chroma422 chroma444 pcm422 pcm444
 CTU_SEEDS := 1 2 3
 
