@@ -1,4 +1,5 @@
-# Formal proofs: SymbiYosys on the units that move jobs and data
+# Formal proofs: SymbiYosys on the units that move jobs and data, and on the chroma step of the
+# intra mode derivation
 
 SBY           ?= sby
 FORMAL_DIR    := dv/formal
@@ -21,7 +22,10 @@ FORMAL_RUNS := \
 	nel_out.engine \
 	nel_out.cover \
 	nel_sched.prove \
-	nel_sched.cover
+	nel_sched.cover \
+	nel_ctu_ipm.prove \
+	nel_ctu_ipm.induct \
+	nel_ctu_ipm.cover
 
 .PHONY: formal $(addprefix formal_,$(FORMAL_RUNS))
 formal: $(addprefix formal_,$(FORMAL_RUNS))
