@@ -5,7 +5,9 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 work=${BUILD:-$root/build}/mutants
 only=${MUTANT_TESTS:-}
+ids=${MUTANT_IDS:-}
 jobs=${JOBS:-$(nproc)}
+limit=${MUTANT_PROOF_LIMIT:-900}
 mkdir -p "$work"
 
 if [ ! -f "$table" ]; then
@@ -29,17 +31,70 @@ run_row() {
     echo "$id	killed	$file:$line $operator, by $test"
     return
   fi
-  local module
-  module=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$root/dv/mutants/equivalent.tsv")
+  local module checker invariant
+  read -r module checker invariant < <(awk -F'\t' -v id="$id" '$1 == id { print $2, $3, $4 }' \
+    "$root/dv/mutants/equivalent.tsv")
   if [ -z "$module" ]; then
     echo "$id	survived	$file:$line $operator, $test passed"
     return
   fi
-  if prove_equivalent "$copy" "$file" "$module"; then
-    echo "$id	proved	$file:$line $operator, $module proved equivalent by eqy"
-  else
-    echo "$id	unproved	$file:$line $operator, $test passed and eqy did not prove $module equivalent"
+  if [ -z "$checker" ] || [ "$checker" = - ]; then
+    if prove_equivalent "$copy" "$file" "$module"; then
+      echo "$id	proved	$file:$line $operator, $module proved equivalent by eqy"
+    else
+      echo "$id	unproved	$file:$line $operator, $test passed and eqy did not prove $module equivalent"
+    fi
+    return
   fi
+  if ! make -C "$root" --no-print-directory "formal_$invariant" BUILD="$copy/build" >"$copy/invariant.log" 2>&1; then
+    echo "$id	unproved	$file:$line $operator, $test passed and the invariant proof $invariant failed"
+    return
+  fi
+  if prove_step "$copy" "$file" "$module" "$checker"; then
+    echo "$id	proved	$file:$line $operator, $module proved equivalent in every state that $checker allows, $invariant passed"
+  else
+    echo "$id	unproved	$file:$line $operator, $test passed and $module was not proved equivalent under $checker"
+  fi
+}
+
+# Prove that the faulty module of a copy and the module of the tree give the same outputs and the
+# same next state from every state and input that the properties of the checker allow. The
+# invariant proof shows that those properties hold in every state after the first reset cycle, so
+# the two modules, started from a common state, stay in a common state and give the same outputs.
+prove_step() {
+  local copy=$1 file=$2 module=$3 checker=$4
+  local folder=$copy/build/step
+  mkdir -p "$folder"
+  # Prepare both modules as for eqy, whose narrowing of memory addresses turns a write past the end
+  # into a write of entry 0. Check the checker's assertions in the present cycle and take them as
+  # assumptions. Then cut every register into an input for its present value and an output for its
+  # next value. Only the checker's own registers stay, and they feed nothing but its assumptions.
+  # The first check fails when the assumptions leave no state at all.
+  cat >"$folder/step.ys" <<EOF
+read_slang -I $root/rtl/include --top $module $root/$file $root/$checker
+rename $module gold
+read_slang -I $copy/rtl/include --top $module $copy/$file
+rename $module gate
+proc -norom
+setattr -mod -unset top gold gate
+prep
+async2sync
+chformal -lower
+chformal -early
+memory_map
+opt_clean
+chformal -assert2assume gold
+expose -dff -evert-dff -shared gold gate
+opt_clean
+select -assert-none gate/t:\$*ff* gate/t:\$*latch* gate/t:\$sr gate/t:\$mem*
+select -assert-none gold/t:\$*ff* gold/t:\$*latch* gold/t:\$sr gold/t:\$mem* %u %u %u gold/c:*_chk.* %d
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+sat -seq 1 -set-assumes -prove trigger 1 -falsify
+sat -seq 1 -set-assumes -prove-asserts -show-inputs -verify
+EOF
+  (cd "$folder" && timeout "$limit" yosys -q -l "$copy/step.log" step.ys >/dev/null 2>&1) &&
+    grep -q 'SAT proof finished - no model found: SUCCESS' "$copy/step.log"
 }
 
 # Prove the faulty module of a copy equivalent to the module of the tree
@@ -81,14 +136,20 @@ EOF
   (cd "$folder" && eqy -f -j 2 proof.eqy >"$copy/eqy.log" 2>&1) &&
     grep -q 'DONE (PASS, rc=0)' "$copy/eqy.log"
 }
-export -f run_row prove_equivalent
-export work root
+export -f run_row prove_equivalent prove_step
+export work root limit
 
 rows=()
 skipped=0
 waived=0
+if [ -n "$ids" ]; then
+  echo "mutants: running only $ids"
+fi
 while IFS=$'\t' read -r id class file line operator old new test; do
   [ "$id" = id ] && continue
+  if [ -n "$ids" ] && ! grep -qw -- "$id" <<<"$ids"; then
+    continue
+  fi
   reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$root/dv/mutants/waivers.tsv")
   if [ -n "$reason" ]; then
     echo "mutants: $id waived: $reason"
