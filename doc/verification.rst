@@ -5,7 +5,8 @@ Verification
 Formal proofs
 =============
 
-``make formal`` runs SymbiYosys on the units that move jobs and data. Each
+``make formal`` runs SymbiYosys on the units that move jobs and data, and on
+the chroma step of the intra mode derivation (``nel_ctu_ipm``). Each
 unit has a harness in ``dv/formal`` that instantiates it at small sizes,
 constrains its inputs to the handshakes and rules of ``interface.rst`` and
 ``microarchitecture.rst``, and keeps a small abstract model of what the unit
@@ -111,13 +112,26 @@ empty. Each run takes under three minutes on one idle core, and
        an engine whose ``disp_ready`` was high when it was chosen
      - bounded, depth 18
      - pass
+   * - ``nel_ctu_ipm`` ``prove``, ``induct``
+     - any input, with ``cu_nxn`` and ``chroma_format`` held through the
+       chroma step (``a_geometry_held`` of the bound checker, taken as an
+       assumption)
+     - in the chroma step the partition counter is 0 unless the CU is an
+       NxN CU in 4:4:4 (``a_chroma_single`` of the bound checker
+       ``nel_ctu_ipm_chk``, which the harness reads), in every cycle after
+       the first reset cycle
+     - unbounded (PDR), and k-induction at depth 3
+     - pass
 
 The cover tasks (``nel_csr`` ``tags_cover``, ``nel_fetch`` ``cover``,
 ``nel_out`` ``cover`` and ``nel_sched`` ``cover``) reach a tracked tag read
 from ``CPL_INFO`` and the tracked bytes read from ``CPL_BYTES`` at cycle 7, the tracked byte delivered and an error beat
 at cycle 11, the first record word written at cycle 15, the tracked word
 written at cycle 16 and its job's ``done`` at cycle 18, and a tracked job's
-completion after dispatch at cycle 9.
+completion after dispatch at cycle 9. The ``nel_ctu_ipm`` ``cover`` task
+reaches the chroma mode of a CU with one mode at cycle 4, a reset in the
+chroma step of a split CU at cycle 6 and the last partition of a split CU
+at cycle 7.
 
 Each harness was also run against a copy of its unit with a one-line fault,
 and each fault was found:
@@ -155,6 +169,9 @@ and each fault was found:
    * - ``nel_sched``
      - a header writer error does not stop the dispatch
      - failed job never dispatched
+   * - ``nel_ctu_ipm``
+     - the chroma step starts at the partition where the luma step ended
+     - ``a_chroma_single``, at cycle 7
 
 Limits of the proofs
 --------------------
@@ -502,28 +519,64 @@ fixed list, and they are never applied to the product. A row leaves the
 table only when it no longer builds or its line is gone, and a later draw
 only adds rows. The first 30 rows were drawn across the units. Six more
 were drawn with ``--add 6 --since v1.0`` on the lines of the coding tree,
-intra syntax and SPS parser that changed for 4:2:2 and 4:4:4. Three rows
-are waived in ``dv/mutants/waivers.tsv``, each with the reason it cannot
-change any output, which is one more than the two allowed.
+intra syntax and SPS parser that changed for 4:2:2 and 4:4:4. Two rows are
+waived in ``dv/mutants/waivers.tsv``, each with the reason it cannot change
+any output.
 
 A row whose fault cannot change any output is listed in
 ``dv/mutants/equivalent.tsv`` with the module that holds it. For such a row
 the run still applies the fault to a copy and runs the test, and when the
 test passes it proves the faulty module of the copy equivalent to the
-module of the tree with eqy, which reads both with Yosys and read_slang.
-Before matching, memories are mapped to registers and every name other
-than a port or a register output is hidden, so the two modules are compared
-at their ports and registers. The row counts as proved only when eqy
-passes, and a proof that fails or cannot run fails the run, as a survivor
-does.
+module of the tree. The row counts as proved only when the proof passes,
+and a proof that fails or cannot run fails the run, as a survivor does.
 
-Of the 33 rows that are not waived, 32 are killed by their tests. M32 adds a
-fifth pass to the loop in ``nel_res_byp_suffix`` that picks the raise rows
-of the four codes, and that pass writes an element that does not exist. It
-passes ``make test_res`` and is proved equivalent. M33 adds the same kind
-of pass to a loop in ``nel_ctu_ipm`` that copies the chroma mode of a CU
-to its partitions. It passes ``make test_ctu_random``, but eqy reads its
-write of the element past the end as a write of element 0, and the
-induction step of the proof fails from a state that the module never
-reaches, a CU with one chroma mode whose partition counter is not 0. The
-row is waived for that reason.
+By default the proof is made with eqy, which reads both modules with Yosys
+and read_slang. Before matching, memories are mapped to registers and every
+name other than a port or a register output is hidden, so the two modules
+are compared at their ports and registers.
+
+Where the modules agree only in the states that the module reaches, the row
+also names a bound checker whose assertions describe those states, and the
+formal run that proves them (``make formal_<unit>.<task>``). The run then
+makes that proof on the module of the tree first. It reads both modules as
+eqy does, takes the checker's assertions on the module of the tree as
+assumptions, and cuts every register into an input for its present value
+and an output for its next value. A SAT check then shows that the two
+modules give the same outputs and the same next state in every state and
+for every input that the assumptions allow. Because the assertions hold in
+every cycle after the first reset cycle, two copies that start from the
+same state stay in the same state. The check fails when the assumptions
+allow no state at all, and a check longer than ``MUTANT_PROOF_LIMIT``
+seconds (900) fails too. ``MUTANT_IDS`` limits a run to the rows it names
+(for example ``MUTANT_IDS="M32 M33" make mutants``) while you work on them.
+
+Of the 34 rows that are not waived, 32 are killed by their tests and two
+are proved equivalent. M32 adds a fifth pass to the loop in
+``nel_res_byp_suffix`` that picks the raise rows of the four codes, and
+that pass writes an element that does not exist. It passes
+``make test_res`` and eqy proves it equivalent.
+
+M33 adds the same kind of pass to the loop in ``nel_ctu_ipm`` that copies
+the chroma mode of a CU with one chroma mode to all four partitions. The
+simulator ignores the write of element 4. Yosys narrows the address to two
+bits and reads it as a write of element 0, and eqy then fails in its
+induction step from a chroma step whose partition counter ``pu_reg`` is not
+0 in a CU with one chroma mode (counter 3 in a 4:2:2 CU). With the counter
+at 0, the extra write stores the value that element 0 takes anyway. The
+bound checker ``nel_ctu_ipm_chk`` asserts that the counter is 0 in the
+chroma step unless the CU is an NxN CU in 4:4:4 (``a_chroma_single``). The
+module's ports alone do not ensure this, because a change of ``cu_nxn`` or
+``chroma_format`` in the middle of the chroma step reaches the state, so
+the checker also asserts that both inputs hold through the step
+(``a_geometry_held``). Both are checked in reset cycles too, since the
+chroma step writes its array in a reset cycle.
+``make formal_nel_ctu_ipm.prove`` proves ``a_chroma_single`` by PDR,
+unbounded, with ``a_geometry_held`` taken as an assumption. The simulator
+checks both assertions in every test that builds the coding tree, from
+``make test_ctu`` to the top-level tests. M33 is therefore proved
+equivalent for any parent that holds the CU geometry through the chroma
+step, as ``nel_ctu`` does in ``make test_ctu``, ``make test_ctu_random``
+and ``make test_ctu_errors``. With ``MUTANT_IDS="M32 M33"``,
+``make mutants`` takes about five minutes, most of it in the two tests. The
+invariant proof of M33 takes about a second and its SAT check about 40
+seconds.
