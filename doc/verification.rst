@@ -578,5 +578,5 @@ equivalent for any parent that holds the CU geometry through the chroma
 step, as ``nel_ctu`` does in ``make test_ctu``, ``make test_ctu_random``
 and ``make test_ctu_errors``. With ``MUTANT_IDS="M32 M33"``,
 ``make mutants`` takes about five minutes, most of it in the two tests. The
-invariant proof of M33 takes about a second and its SAT check about 40
+invariant proof of M33 takes about a second and its SAT check 30 to 40
 seconds.
