@@ -1,98 +1,14 @@
 // Residual coding unit testbench
 `include "nel_defs.vh"
 
-module tb_res;
+module tb_res #(
+    parameter int TAIL_OVERLAP = 1
+);
 
   localparam int MAX_IDLE = 20000;
 
-  logic clk;
-  logic rst_n;
-  logic abort;
-  logic tb_valid;
-  logic [2:0] tb_log2;
-  logic [1:0] tb_cidx;
-  logic tb_lower;
-  logic [1:0] tb_scan;
-  logic tb_ts_allowed;
-  logic tb_bypass;
-  logic tb_sdh;
-  wire tb_done;
-  wire res_err;
-  wire [7:0] res_err_code;
-  wire [3:0] c0_op, c1_op;
-  wire [7:0] c0_ctx, c1_ctx;
-  wire [2:0] c0_n, c1_n;
-  logic [3:0] s2_op;
-  logic s2_fire;
-  logic s2_bin;
-  logic [3:0] s2_byp_bits;
-  logic [2:0] s2_byp_n;
-  wire [2:0] byp_used;
-  wire byp_done;
-  wire rec_valid;
-  wire [1:0] rec_kind;
-  wire [63:0] rec_data;
-  wire rec_last;
-  wire rec_busy;
-  logic rec_afull;
+`include "tb_res_harness.svh"
 
-  nel_res #(
-      .TAIL_OVERLAP(1)
-  ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .abort        (abort),
-      .tb_valid     (tb_valid),
-      .tb_log2      (tb_log2),
-      .tb_cidx      (tb_cidx),
-      .tb_lower     (tb_lower),
-      .tb_scan      (tb_scan),
-      .tb_ts_allowed(tb_ts_allowed),
-      .tb_bypass    (tb_bypass),
-      .tb_sdh       (tb_sdh),
-      .tb_done      (tb_done),
-      .res_err      (res_err),
-      .res_err_code (res_err_code),
-      .res_c0_op    (c0_op),
-      .res_c0_ctx   (c0_ctx),
-      .res_c0_n     (c0_n),
-      .res_c1_op    (c1_op),
-      .res_c1_ctx   (c1_ctx),
-      .res_c1_n     (c1_n),
-      .s2_op        (s2_op),
-      .s2_fire      (s2_fire),
-      .s2_bin       (s2_bin),
-      .s2_byp_bits  (s2_byp_bits),
-      .s2_byp_n     (s2_byp_n),
-      .res_byp_used (byp_used),
-      .res_byp_done (byp_done),
-      .res_rec_valid(rec_valid),
-      .res_rec_kind (rec_kind),
-      .res_rec_data (rec_data),
-      .res_rec_last (rec_last),
-      .res_rec_busy (rec_busy),
-      .rec_afull    (rec_afull)
-  );
-
-  // Trace entries
-  localparam int K_X = 0;
-  localparam int K_R = 1;
-  localparam int K_B = 2;
-  localparam int K_E = 3;
-  localparam int K_ERR = 4;
-  localparam int K_OTHER = 5;
-  int t_kind[$];
-  int t_a[$];
-  int t_b[$];
-  int t_f[$];
-  longint unsigned exp_words[$];
-
-  // Blocks named by the TU records, in coding order, with cIdx and the lower flag
-  int tu_block_cidx[$];
-  bit tu_block_lower[$];
-
-  int passed;
-  int failed;
   int blocks;
   int err_blocks;
   int cycles;
@@ -108,151 +24,11 @@ module tb_res;
   int byp_cycles;
   bit prev_reg;
 
-  task automatic fail(input string msg);
-    failed++;
-    $display("FAIL: %s (trace entry %0d, block %0d, time %0t)", msg, tpos, blocks, $time);
-    if (failed > 20) finish_run();
-  endtask
-
-  // Read the bin trace
-  task automatic read_trace(input string path);
-    int fd, n, a, b, c, d, e, f, g, kind;
-    string line;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("FAIL: cannot open trace %s", path);
-      $fatal(1);
-    end
-    while (!$feof(
-        fd
-    )) begin
-      line = "";
-      n = $fgets(line, fd);
-      if (n <= 0) continue;
-      kind = K_OTHER;
-      a = 0;
-      b = 0;
-      c = 0;
-      case (line.getc(
-          0
-      ))
-        "X": begin
-          g = 0;
-          n = $sscanf(line, "X %d %d %d %d %d %d %d", a, b, c, d, e, f, g);
-          kind = K_X;
-          c = c | (d << 2) | (e << 3) | (f << 4) | (g << 5) | ((n >= 7) ? 64 : 0);
-        end
-        "R": begin
-          n = $sscanf(line, "R %d %d", a, b);
-          kind = K_R;
-        end
-        "B": begin
-          n = $sscanf(line, "B %d", a);
-          kind = K_B;
-        end
-        "E": kind = K_E;
-        "#": begin
-          if ($sscanf(line, "# err %d", a) == 1) kind = K_ERR;
-          else continue;
-        end
-        default: kind = K_OTHER;
-      endcase
-      t_kind.push_back(kind);
-      t_a.push_back(a);
-      t_b.push_back(b);
-      t_f.push_back(c);
-    end
-    $fclose(fd);
-  endtask
-
-  // Read the coefficient records of the record file
-  task automatic read_records(input string path);
-    int fd, n, i, len;
-    bit in_ctu;
-    string line;
-    longint unsigned word;
-    longint unsigned words[$];
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("FAIL: cannot open records %s", path);
-      $fatal(1);
-    end
-    in_ctu = 0;
-    while (!$feof(
-        fd
-    )) begin
-      line = "";
-      n = $fgets(line, fd);
-      if (n <= 0) continue;
-      if (line.getc(0) == "#") begin
-        if (line.substr(0, 4) == "# ctu") in_ctu = 1;
-        else if (line.substr(0, 4) == "# job") in_ctu = 0;
-        continue;
-      end
-      if (in_ctu && $sscanf(line, "%h", word) == 1) words.push_back(word);
-    end
-    $fclose(fd);
-    i = 0;
-    while (i < words.size()) begin
-      len = int'(words[i][19:8]);
-      // List the blocks of a TU: luma, Cb upper and lower, Cr upper and lower
-      if (words[i][7:0] == 8'h13) begin
-        if (words[i][30]) begin
-          tu_block_cidx.push_back(0);
-          tu_block_lower.push_back(0);
-        end
-        if (words[i][33]) begin
-          for (int c = 1; c <= 2; c++) begin
-            if (words[i][30+c]) begin
-              tu_block_cidx.push_back(c);
-              tu_block_lower.push_back(0);
-            end
-            if (words[i][44+c]) begin
-              tu_block_cidx.push_back(c);
-              tu_block_lower.push_back(1);
-            end
-          end
-        end
-      end
-      if (words[i][7:0] == 8'h14) begin
-        for (int k = 0; k <= len && i + k < words.size(); k++) exp_words.push_back(words[i+k]);
-      end
-      i += len + 1;
-    end
-  endtask
-
-  // Take the lower flag of a block whose X line has no seventh field from the TU records,
-  // which the model writes for the same blocks in the same order
-  task automatic lower_from_tu_records();
-    int k;
-    k = 0;
-    for (int p = 0; p < t_kind.size(); p++) begin
-      if (t_kind[p] != K_X || t_f[p][6]) continue;
-      if (k >= tu_block_cidx.size()) begin
-        $display("FAIL: trace block at entry %0d has no block in the TU records", p);
-        failed++;
-        return;
-      end
-      if (tu_block_cidx[k] != t_b[p]) begin
-        $display("FAIL: trace block at entry %0d has cIdx %0d, its TU record names %0d", p, t_b[p],
-                 tu_block_cidx[k]);
-        failed++;
-        return;
-      end
-      t_f[p] = t_f[p] | (int'(tu_block_lower[k]) << 5);
-      k++;
-    end
-    if (k != 0 && k != tu_block_cidx.size()) begin
-      $display("FAIL: %0d blocks in the trace, %0d in the TU records", k, tu_block_cidx.size());
-      failed++;
-    end
-  endtask
+  function automatic string fail_context();
+    return $sformatf(" (trace entry %0d, block %0d, time %0t)", tpos, blocks, $time);
+  endfunction
 
   // Core model state
-  int tpos;
-  logic [3:0] hold_op;
-  logic [7:0] hold_ctx;
-  logic [2:0] hold_n;
   bit active;
   bit starting;
   int expect_err;
@@ -307,15 +83,7 @@ module tb_res;
       expect_err = t_a[tpos];
       tpos++;
     end
-    tb_valid = 1'b1;
-    tb_log2 = t_a[tpos][2:0];
-    tb_cidx = t_b[tpos][1:0];
-    tb_lower = t_f[tpos][5];
-    tb_scan = t_f[tpos][1:0];
-    tb_ts_allowed = t_f[tpos][2];
-    tb_bypass = t_f[tpos][3];
-    tb_sdh = t_f[tpos][4];
-    tpos++;
+    drive_block();
     starting   = 1;
     past_trace = 0;
     got_words.delete();
@@ -363,17 +131,10 @@ module tb_res;
   endtask
 
   initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin
     string trace_path, rec_path;
-    int p, stop_at;
-    logic [3:0] next_op;
-    logic [7:0] next_ctx;
-    logic [2:0] next_n;
+    int p;
     bit sel;
+    bit ok;
     passed = 0;
     failed = 0;
     blocks = 0;
@@ -407,26 +168,7 @@ module tb_res;
     $display("res: %0d trace entries, %0d record words from %s", t_kind.size(), exp_words.size(),
              trace_path);
 
-    rst_n = 1'b0;
-    abort = 1'b0;
-    tb_valid = 1'b0;
-    tb_log2 = 3'd2;
-    tb_cidx = 2'd0;
-    tb_lower = 1'b0;
-    tb_scan = 2'd0;
-    tb_ts_allowed = 1'b0;
-    tb_bypass = 1'b0;
-    tb_sdh = 1'b0;
-    s2_op = `NEL_OP_NONE;
-    s2_fire = 1'b0;
-    s2_bin = 1'b0;
-    s2_byp_bits = 4'd0;
-    s2_byp_n = 3'd1;
-    rec_afull = 1'b0;
-    hold_op = `NEL_OP_NONE;
-    hold_ctx = 8'd0;
-    hold_n = {1'b0, `NEL_STALL_HANDOFF};
-    tpos = 0;
+    reset_unit();
     active = 0;
     expect_err = 0;
     gap = 0;
@@ -448,8 +190,6 @@ module tb_res;
     ret_pos = 0;
     b2b_starts = 0;
     foreach (late_starts[i]) late_starts[i] = 0;
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
 
     forever begin
       @(posedge clk);
@@ -577,36 +317,16 @@ module tb_res;
       if (active && expect_err != 0 && (tpos >= t_kind.size() || t_kind[tpos] == K_E)) begin
         byp_avail = 4;
       end else if (active && hold_op == `NEL_OP_REG) begin
-        if (tpos >= t_kind.size() || t_kind[tpos] != K_R) begin
-          fail($sformatf(
-               "regular bin ctx %0d requested, trace has kind %0d",
-               hold_ctx,
-               (tpos < t_kind.size()) ? t_kind[tpos] : -1
-               ));
-          finish_run();
-        end else if (t_a[tpos] != hold_ctx) begin
-          fail($sformatf("context %0d requested, trace has %0d", hold_ctx, t_a[tpos]));
-          finish_run();
-        end else begin
-          passed++;
-          s2_bin = t_b[tpos][0];
-        end
+        drive_regular(ok);
+        if (!ok) finish_run();
+        passed++;
       end else if (active && hold_op == `NEL_OP_BYP) begin
-        if (hold_n < 3'd1 || hold_n > 3'd4) fail($sformatf("bypass count %0d", hold_n));
-        while (byp_avail < hold_n && tpos + byp_avail < t_kind.size() &&
-               t_kind[tpos+byp_avail] == K_B)
-        byp_avail++;
-        if (byp_avail == 0) begin
-          fail($sformatf("bypass bins requested, trace has kind %0d", t_kind[tpos]));
-          finish_run();
-        end
+        drive_bypass(byp_avail);
+        if (byp_avail == 0) finish_run();
         passed++;
         // The core resolves one bin in the first bypass cycle after a regular bin
         if (perf) s2_byp_n = prev_reg ? 3'd1 : hold_n;
         else s2_byp_n = $urandom_range(hold_n, 1);
-        for (int j = 0; j < 4; j++) begin
-          if (j < byp_avail) s2_byp_bits[3-j] = t_a[tpos+j][0];
-        end
       end else if (active && hold_op != `NEL_OP_NONE) begin
         fail($sformatf("unexpected operation %0d", hold_op));
       end
@@ -736,28 +456,12 @@ module tb_res;
           bins_reg++;
           idle_cycles = 0;
         end else if (hold_op == `NEL_OP_BYP) begin
-          if (byp_used < 3'd1 || byp_used > s2_byp_n) begin
-            fail($sformatf("byp_used %0d with %0d bins", byp_used, s2_byp_n));
-          end else if (byp_used > byp_avail && expect_err == 0) begin
-            fail($sformatf("byp_used %0d past the traced group of %0d", byp_used, byp_avail));
-          end
-          tpos += (byp_used > byp_avail) ? byp_avail : byp_used;
+          take_bypass(byp_avail, expect_err != 0);
           bins_byp += byp_used;
           sel = byp_done;
           idle_cycles = 0;
         end
-        if (sel) begin
-          next_op  = c1_op;
-          next_ctx = c1_ctx;
-          next_n   = c1_n;
-        end else begin
-          next_op  = c0_op;
-          next_ctx = c0_ctx;
-          next_n   = c0_n;
-        end
-        hold_op  = next_op;
-        hold_ctx = next_ctx;
-        hold_n   = next_n;
+        take_candidate(sel);
       end
     end
   end

@@ -6,9 +6,16 @@ RES_RTL := rtl/eng/nel_res_scan4.v rtl/eng/nel_res_scan4_inv.v rtl/eng/nel_res_s
   rtl/eng/nel_res_byp_suffix.v rtl/eng/nel_res_byp_level.v \
   rtl/eng/nel_res_rec.v rtl/eng/nel_res_look.v rtl/eng/nel_res_sig.v rtl/eng/nel_res_cand.v \
   rtl/eng/nel_res.v
-RES_UNIT_SOURCES := $(RES_RTL) dv/checkers/nel_res_chk.sv dv/checkers/nel_res_byp_chk.sv \
-  $(RES_UNIT_DIR)/tb_res.sv
+RES_CHECKERS := dv/checkers/nel_res_chk.sv dv/checkers/nel_res_byp_chk.sv
+RES_HARNESS := $(RES_UNIT_DIR)/tb_res_harness.svh
+RES_UNIT_SOURCES := $(RES_RTL) $(RES_CHECKERS) $(RES_UNIT_DIR)/tb_res.sv
 RES_BUILD := $(BUILD)/res
+
+# Write a file list whole and rename it, because the tests can run side by side and each may
+# make it: the list's target, then its sources
+res_filelist = @mkdir -p $(dir $(1)); \
+  { echo +incdir+$(ROOT)/rtl/include; echo +incdir+$(ROOT)/$(RES_UNIT_DIR); \
+    for f in $(2); do echo $(ROOT)/$$f; done; } >$(1).$$$$ && mv $(1).$$$$ $(1)
 
 # Generated runs: seed, blocks, fire percent, almost-full percent
 RES_GEN_RUNS := 1:1500:85:10 2:1500:60:40 3:1500:100:0 4:1500:75:25
@@ -46,32 +53,32 @@ RES_X265 := \
   tsrc208_444_q22~testsrc2~208x120~qp=22~yuv444p \
   noise208_444p12_q22~noise~208x120~qp=22~yuv444p12le
 
-$(RES_BUILD)/files.f: $(RES_UNIT_SOURCES) $(RES_UNIT_DIR)/unit.mk
-	@mkdir -p $(dir $@)
-	@{ echo +incdir+$(ROOT)/rtl/include; for f in $(RES_UNIT_SOURCES); do echo $(ROOT)/$$f; done; } >$@
+$(RES_BUILD)/files.f: $(RES_UNIT_SOURCES) $(RES_HARNESS) $(RES_UNIT_DIR)/unit.mk
+	$(call res_filelist,$@,$(RES_UNIT_SOURCES))
 
 $(RES_BUILD)/res_gen: $(RES_UNIT_DIR)/res_gen.c
 	@mkdir -p $(dir $@)
-	gcc -O2 -Wall -o $@ $<
+	gcc -O2 -Wall -o $@.$$$$ $< && mv $@.$$$$ $@
 
 .PHONY: test_res
 test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	@echo "test_res: residual coding, generated blocks and model replay"
-	@set -e; cd $(RES_BUILD); runs=0; \
+	@mkdir -p $(RES_BUILD)/main
+	@set -e; cd $(RES_BUILD)/main; runs=0; \
 	for run in $(RES_GEN_RUNS); do \
 	  seed=$${run%%:*}; rest=$${run#*:}; count=$${rest%%:*}; rest=$${rest#*:}; \
 	  fire=$${rest%%:*}; afull=$${rest#*:}; \
 	  echo "test_res: generated seed $$seed, $$count blocks"; \
-	  ./res_gen $$seed $$count gen$$seed.trace gen$$seed.hex; \
-	  $(call sim_run,tb_res,files.f,+trace=gen$$seed.trace +records=gen$$seed.hex +fire_pct=$$fire +afull_pct=$$afull,$$seed) \
+	  ../res_gen $$seed $$count gen$$seed.trace gen$$seed.hex; \
+	  $(call sim_run,tb_res,../files.f,+trace=gen$$seed.trace +records=gen$$seed.hex +fire_pct=$$fire +afull_pct=$$afull,$$seed) \
 	    >gen$$seed.log 2>&1 || { tail -20 gen$$seed.log; exit 1; }; \
 	  tail -1 gen$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	for run in $(RES_GEN_ABORT_RUNS); do \
 	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; pct=$$5; \
 	  echo "test_res: generated seed $$seed, $$count blocks, $$pct% of good blocks aborted"; \
-	  ./res_gen $$seed $$count gen$$seed.trace gen$$seed.hex; \
-	  $(call sim_run,tb_res,files.f,+trace=gen$$seed.trace +records=gen$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +abort_pct=$$pct,$$seed) \
+	  ../res_gen $$seed $$count gen$$seed.trace gen$$seed.hex; \
+	  $(call sim_run,tb_res,../files.f,+trace=gen$$seed.trace +records=gen$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +abort_pct=$$pct,$$seed) \
 	    >gen$$seed.log 2>&1 || { tail -20 gen$$seed.log; exit 1; }; \
 	  grep '^res:' gen$$seed.log | tail -1; tail -1 gen$$seed.log; runs=$$((runs + 1)); \
 	done; \
@@ -81,7 +88,7 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	  $(NELMODEL) encode --seed $$seed --random $$opts -o model$$seed.bin >model$$seed.enc.log 2>&1; \
 	  $(NELMODEL) decode model$$seed.bin --trace model$$seed.trace --records model$$seed.hex >/dev/null; \
 	  grep -q '^X' model$$seed.trace || { echo "test_res: model stream $$seed has no residual blocks"; exit 1; }; \
-	  $(call sim_run,tb_res,files.f,+trace=model$$seed.trace +records=model$$seed.hex,$$seed) \
+	  $(call sim_run,tb_res,../files.f,+trace=model$$seed.trace +records=model$$seed.hex,$$seed) \
 	    >model$$seed.log 2>&1 || { tail -20 model$$seed.log; exit 1; }; \
 	  tail -1 model$$seed.log; runs=$$((runs + 1)); \
 	done; \
@@ -91,30 +98,30 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	  $(NELMODEL) encode --seed $$seed $$opts -o format$$seed.bin >format$$seed.enc.log 2>&1; \
 	  $(NELMODEL) decode format$$seed.bin --trace format$$seed.trace --records format$$seed.hex >/dev/null; \
 	  grep -q '^X' format$$seed.trace || { echo "test_res: model stream $$seed has no residual blocks"; exit 1; }; \
-	  $(call sim_run,tb_res,files.f,+trace=format$$seed.trace +records=format$$seed.hex +b2b_pct=$$b2b +field_noise,$$seed) \
+	  $(call sim_run,tb_res,../files.f,+trace=format$$seed.trace +records=format$$seed.hex +b2b_pct=$$b2b +field_noise,$$seed) \
 	    >format$$seed.log 2>&1 || { tail -20 format$$seed.log; exit 1; }; \
 	  tail -1 format$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	for run in $(RES_B2B_RUNS); do \
 	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; b2b=$$5; \
 	  echo "test_res: back-to-back handoffs, generated seed $$seed, $$count blocks, $$b2b% in the tb_done cycle"; \
-	  ./res_gen $$seed $$count b2b$$seed.trace b2b$$seed.hex; \
-	  $(call sim_run,tb_res,files.f,+trace=b2b$$seed.trace +records=b2b$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +b2b_pct=$$b2b +field_noise,$$seed) \
+	  ../res_gen $$seed $$count b2b$$seed.trace b2b$$seed.hex; \
+	  $(call sim_run,tb_res,../files.f,+trace=b2b$$seed.trace +records=b2b$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +b2b_pct=$$b2b +field_noise,$$seed) \
 	    >b2b$$seed.log 2>&1 || { tail -20 b2b$$seed.log; exit 1; }; \
 	  grep '^res: handoffs' b2b$$seed.log; tail -1 b2b$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	for run in $(RES_B2B_ABORT_RUNS); do \
 	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; b2b=$$5; pct=$$6; \
 	  echo "test_res: back-to-back handoffs and aborts, generated seed $$seed, $$count blocks, $$b2b% in the tb_done cycle, $$pct% aborted"; \
-	  ./res_gen $$seed $$count b2b$$seed.trace b2b$$seed.hex; \
-	  $(call sim_run,tb_res,files.f,+trace=b2b$$seed.trace +records=b2b$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +b2b_pct=$$b2b +field_noise +abort_pct=$$pct,$$seed) \
+	  ../res_gen $$seed $$count b2b$$seed.trace b2b$$seed.hex; \
+	  $(call sim_run,tb_res,../files.f,+trace=b2b$$seed.trace +records=b2b$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +b2b_pct=$$b2b +field_noise +abort_pct=$$pct,$$seed) \
 	    >b2b$$seed.log 2>&1 || { tail -20 b2b$$seed.log; exit 1; }; \
 	  grep '^res:' b2b$$seed.log | tail -2; tail -1 b2b$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	for run in $(RES_MODEL_RUNS); do \
 	  seed=$${run%%:*}; \
 	  echo "test_res: back-to-back handoffs, model stream seed $$seed, $(RES_B2B_MODEL_PCT)% in the tb_done cycle"; \
-	  $(call sim_run,tb_res,files.f,+trace=model$$seed.trace +records=model$$seed.hex +b2b_pct=$(RES_B2B_MODEL_PCT) +field_noise,$$seed) \
+	  $(call sim_run,tb_res,../files.f,+trace=model$$seed.trace +records=model$$seed.hex +b2b_pct=$(RES_B2B_MODEL_PCT) +field_noise,$$seed) \
 	    >b2b_model$$seed.log 2>&1 || { tail -20 b2b_model$$seed.log; exit 1; }; \
 	  grep '^res: handoffs' b2b_model$$seed.log; tail -1 b2b_model$$seed.log; runs=$$((runs + 1)); \
 	done; \
@@ -128,7 +135,7 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	  ffmpeg -loglevel error -y -f lavfi -i "$$input" -frames:v 2 -pix_fmt $$pix -c:v libx265 \
 	    -x265-params "keyint=1:log-level=error:$$par" -f hevc x265/$$name.hevc; \
 	  $(NELMODEL) decode x265/$$name.hevc --trace x265/$$name.trace --records x265/$$name.hex >/dev/null; \
-	  $(call sim_run,tb_res,files.f,+trace=x265/$$name.trace +records=x265/$$name.hex +perf +name=$$name,1) \
+	  $(call sim_run,tb_res,../files.f,+trace=x265/$$name.trace +records=x265/$$name.hex +perf +name=$$name,1) \
 	    >x265/$$name.log 2>&1 || { tail -20 x265/$$name.log; exit 1; }; \
 	  grep '^perf:' x265/$$name.log; tail -1 x265/$$name.log; runs=$$((runs + 1)); \
 	done; \
@@ -180,13 +187,11 @@ TEST_PREREQS += $(RES_BUILD)/files.f
 # around the close of every sub-block with an escape code: seed, blocks, fire and almost-full
 # percent, TAIL_OVERLAP, and the cycles before the abort in which nothing fires (1 as after an
 # OVERRUN, 0 as after an error of another unit)
-RES_ABORT_SOURCES := $(RES_RTL) dv/checkers/nel_res_chk.sv dv/checkers/nel_res_byp_chk.sv \
-  $(RES_UNIT_DIR)/tb_res_abort.sv
+RES_ABORT_SOURCES := $(RES_RTL) $(RES_CHECKERS) $(RES_UNIT_DIR)/tb_res_abort.sv
 RES_ABORT_RUNS := 11:40:85:10:1:0 12:40:100:0:1:1 13:40:60:30:1:0 14:40:85:10:0:0 15:40:100:0:0:1
 
-$(RES_BUILD)/abort.f: $(RES_ABORT_SOURCES) $(RES_UNIT_DIR)/unit.mk
-	@mkdir -p $(dir $@)
-	@{ echo +incdir+$(ROOT)/rtl/include; for f in $(RES_ABORT_SOURCES); do echo $(ROOT)/$$f; done; } >$@
+$(RES_BUILD)/abort.f: $(RES_ABORT_SOURCES) $(RES_HARNESS) $(RES_UNIT_DIR)/unit.mk
+	$(call res_filelist,$@,$(RES_ABORT_SOURCES))
 
 .PHONY: test_res_abort
 test_res_abort: $(RES_BUILD)/abort.f $(RES_BUILD)/res_gen

@@ -1,0 +1,379 @@
+// Residual coding testbench harness
+
+  logic clk;
+  logic rst_n;
+  logic abort;
+  logic tb_valid;
+  logic [2:0] tb_log2;
+  logic [1:0] tb_cidx;
+  logic tb_lower;
+  logic [1:0] tb_scan;
+  logic tb_ts_allowed;
+  logic tb_bypass;
+  logic tb_sdh;
+  wire tb_done;
+  wire res_err;
+  wire [7:0] res_err_code;
+  wire [3:0] c0_op, c1_op;
+  wire [7:0] c0_ctx, c1_ctx;
+  wire [2:0] c0_n, c1_n;
+  logic [3:0] s2_op;
+  logic s2_fire;
+  logic s2_bin;
+  logic [3:0] s2_byp_bits;
+  logic [2:0] s2_byp_n;
+  wire [2:0] byp_used;
+  wire byp_done;
+  wire rec_valid;
+  wire [1:0] rec_kind;
+  wire [63:0] rec_data;
+  wire rec_last;
+  wire rec_busy;
+  logic rec_afull;
+
+  nel_res #(
+      .TAIL_OVERLAP(TAIL_OVERLAP)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .tb_valid     (tb_valid),
+      .tb_log2      (tb_log2),
+      .tb_cidx      (tb_cidx),
+      .tb_lower     (tb_lower),
+      .tb_scan      (tb_scan),
+      .tb_ts_allowed(tb_ts_allowed),
+      .tb_bypass    (tb_bypass),
+      .tb_sdh       (tb_sdh),
+      .tb_done      (tb_done),
+      .res_err      (res_err),
+      .res_err_code (res_err_code),
+      .res_c0_op    (c0_op),
+      .res_c0_ctx   (c0_ctx),
+      .res_c0_n     (c0_n),
+      .res_c1_op    (c1_op),
+      .res_c1_ctx   (c1_ctx),
+      .res_c1_n     (c1_n),
+      .s2_op        (s2_op),
+      .s2_fire      (s2_fire),
+      .s2_bin       (s2_bin),
+      .s2_byp_bits  (s2_byp_bits),
+      .s2_byp_n     (s2_byp_n),
+      .res_byp_used (byp_used),
+      .res_byp_done (byp_done),
+      .res_rec_valid(rec_valid),
+      .res_rec_kind (rec_kind),
+      .res_rec_data (rec_data),
+      .res_rec_last (rec_last),
+      .res_rec_busy (rec_busy),
+      .rec_afull    (rec_afull)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Trace entries
+  localparam int K_X = 0;
+  localparam int K_R = 1;
+  localparam int K_B = 2;
+  localparam int K_E = 3;
+  localparam int K_ERR = 4;
+  localparam int K_OTHER = 5;
+  int t_kind[$];
+  int t_a[$];
+  int t_b[$];
+  int t_f[$];
+
+  // Blocks, and the generator's marks of their coded sub-blocks: the trace position after the
+  // last bin, the record length, the escape flag and the number of remaining-level bins
+  int block_start[$];
+  int block_first_sb[$];
+  int block_sb_count[$];
+  bit block_err[$];
+  int sb_pos[$];
+  int sb_words[$];
+  bit sb_escape[$];
+  int sb_remaining[$];
+  int sb_rec_start[$];
+
+  // Coefficient record words in coding order, and the first word of each record
+  longint unsigned exp_words[$];
+  int rec_start[$];
+
+  // Blocks named by the TU records, in coding order, with cIdx and the lower flag
+  int tu_block_cidx[$];
+  bit tu_block_lower[$];
+
+  // Bin core stand-in: the operation in S2 and the next trace entry
+  int tpos;
+  logic [3:0] hold_op;
+  logic [7:0] hold_ctx;
+  logic [2:0] hold_n;
+
+  int passed;
+  int failed;
+
+  task automatic fail(input string msg);
+    failed++;
+    $display("FAIL: %s%s", msg, fail_context());
+    if (failed > 20) finish_run();
+  endtask
+
+  // Read the bin trace with the error and sub-block marks
+  task automatic read_trace(input string path);
+    int fd, n, a, b, c, d, e, f, g, kind;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL: cannot open trace %s", path);
+      $fatal(1);
+    end
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      n = $fgets(line, fd);
+      if (n <= 0) continue;
+      kind = K_OTHER;
+      a = 0;
+      b = 0;
+      c = 0;
+      case (line.getc(
+          0
+      ))
+        "X": begin
+          g = 0;
+          n = $sscanf(line, "X %d %d %d %d %d %d %d", a, b, c, d, e, f, g);
+          kind = K_X;
+          c = c | (d << 2) | (e << 3) | (f << 4) | (g << 5) | ((n >= 7) ? 64 : 0);
+          block_err.push_back(t_kind.size() != 0 && t_kind[t_kind.size()-1] == K_ERR);
+          block_start.push_back(t_kind.size());
+          block_first_sb.push_back(sb_pos.size());
+          block_sb_count.push_back(0);
+        end
+        "R": begin
+          n = $sscanf(line, "R %d %d", a, b);
+          kind = K_R;
+        end
+        "B": begin
+          n = $sscanf(line, "B %d", a);
+          kind = K_B;
+        end
+        "E": kind = K_E;
+        "#": begin
+          c = -1;
+          n = $sscanf(line, "# sb %d %d %d", a, b, c);
+          if (n >= 2) begin
+            if (block_sb_count.size() == 0) begin
+              $display("FAIL: sub-block mark before the first block of %s", path);
+              $fatal(1);
+            end
+            sb_pos.push_back(t_kind.size());
+            sb_words.push_back(a);
+            sb_escape.push_back(b != 0);
+            sb_remaining.push_back(c);
+            block_sb_count[block_sb_count.size()-1]++;
+            continue;
+          end
+          if ($sscanf(line, "# err %d", a) == 1) kind = K_ERR;
+          else continue;
+        end
+        default: kind = K_OTHER;
+      endcase
+      t_kind.push_back(kind);
+      t_a.push_back(a);
+      t_b.push_back(b);
+      t_f.push_back(c);
+    end
+    $fclose(fd);
+  endtask
+
+  // Read the coefficient and TU records of the record file, after the trace
+  task automatic read_records(input string path);
+    int fd, n, i, len;
+    bit in_ctu;
+    string line;
+    longint unsigned word;
+    longint unsigned words[$];
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL: cannot open records %s", path);
+      $fatal(1);
+    end
+    in_ctu = 0;
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      n = $fgets(line, fd);
+      if (n <= 0) continue;
+      if (line.getc(0) == "#") begin
+        if (line.substr(0, 4) == "# ctu") in_ctu = 1;
+        else if (line.substr(0, 4) == "# job") in_ctu = 0;
+        continue;
+      end
+      if (in_ctu && $sscanf(line, "%h", word) == 1) words.push_back(word);
+    end
+    $fclose(fd);
+    i = 0;
+    while (i < words.size()) begin
+      len = int'(words[i][19:8]);
+      // List the blocks of a TU: luma, Cb upper and lower, Cr upper and lower
+      if (words[i][7:0] == 8'h13) begin
+        if (words[i][30]) begin
+          tu_block_cidx.push_back(0);
+          tu_block_lower.push_back(0);
+        end
+        if (words[i][33]) begin
+          for (int c = 1; c <= 2; c++) begin
+            if (words[i][30+c]) begin
+              tu_block_cidx.push_back(c);
+              tu_block_lower.push_back(0);
+            end
+            if (words[i][44+c]) begin
+              tu_block_cidx.push_back(c);
+              tu_block_lower.push_back(1);
+            end
+          end
+        end
+      end
+      if (words[i][7:0] == 8'h14) begin
+        rec_start.push_back(exp_words.size());
+        for (int k = 0; k <= len && i + k < words.size(); k++) exp_words.push_back(words[i+k]);
+      end
+      i += len + 1;
+    end
+
+    // Pair the generator's sub-block marks with the coefficient records
+    if (sb_pos.size() != 0 && sb_pos.size() != rec_start.size()) begin
+      $display("FAIL: %0d sub-block marks, %0d coefficient records", sb_pos.size(),
+               rec_start.size());
+      $fatal(1);
+    end
+    foreach (sb_words[k]) begin
+      if (int'(exp_words[rec_start[k]][19:8]) + 1 != sb_words[k]) begin
+        $display("FAIL: record %0d does not match its sub-block mark", k);
+        $fatal(1);
+      end
+      sb_rec_start.push_back(rec_start[k]);
+    end
+  endtask
+
+  // Take the lower flag of a block whose X line has no seventh field from the TU records,
+  // which the model writes for the same blocks in the same order
+  task automatic lower_from_tu_records();
+    int k;
+    k = 0;
+    for (int p = 0; p < t_kind.size(); p++) begin
+      if (t_kind[p] != K_X || t_f[p][6]) continue;
+      if (k >= tu_block_cidx.size()) begin
+        $display("FAIL: trace block at entry %0d has no block in the TU records", p);
+        failed++;
+        return;
+      end
+      if (tu_block_cidx[k] != t_b[p]) begin
+        $display("FAIL: trace block at entry %0d has cIdx %0d, its TU record names %0d", p, t_b[p],
+                 tu_block_cidx[k]);
+        failed++;
+        return;
+      end
+      t_f[p] = t_f[p] | (int'(tu_block_lower[k]) << 5);
+      k++;
+    end
+    if (k != 0 && k != tu_block_cidx.size()) begin
+      $display("FAIL: %0d blocks in the trace, %0d in the TU records", k, tu_block_cidx.size());
+      failed++;
+    end
+  endtask
+
+  // Hold the unit in reset for four cycles with idle inputs
+  task automatic reset_unit();
+    rst_n = 1'b0;
+    abort = 1'b0;
+    tb_valid = 1'b0;
+    tb_log2 = 3'd2;
+    tb_cidx = 2'd0;
+    tb_lower = 1'b0;
+    tb_scan = 2'd0;
+    tb_ts_allowed = 1'b0;
+    tb_bypass = 1'b0;
+    tb_sdh = 1'b0;
+    s2_op = `NEL_OP_NONE;
+    s2_fire = 1'b0;
+    s2_bin = 1'b0;
+    s2_byp_bits = 4'd0;
+    s2_byp_n = 3'd1;
+    rec_afull = 1'b0;
+    hold_op = `NEL_OP_NONE;
+    hold_ctx = 8'd0;
+    hold_n = {1'b0, `NEL_STALL_HANDOFF};
+    tpos = 0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Hand the block of the X entry at tpos over
+  task automatic drive_block();
+    tb_valid = 1'b1;
+    tb_log2 = t_a[tpos][2:0];
+    tb_cidx = t_b[tpos][1:0];
+    tb_lower = t_f[tpos][5];
+    tb_scan = t_f[tpos][1:0];
+    tb_ts_allowed = t_f[tpos][2];
+    tb_bypass = t_f[tpos][3];
+    tb_sdh = t_f[tpos][4];
+    tpos++;
+  endtask
+
+  // Check the regular bin in S2 against the trace and drive its value
+  task automatic drive_regular(output bit ok);
+    ok = 0;
+    if (tpos >= t_kind.size() || t_kind[tpos] != K_R) begin
+      fail($sformatf(
+           "regular bin ctx %0d requested, trace entry %0d has kind %0d",
+           hold_ctx,
+           tpos,
+           (tpos < t_kind.size()) ? t_kind[tpos] : -1
+           ));
+    end else if (t_a[tpos] != hold_ctx) begin
+      fail($sformatf("context %0d requested, trace entry %0d has %0d", hold_ctx, tpos, t_a[tpos]));
+    end else begin
+      ok = 1;
+      s2_bin = t_b[tpos][0];
+    end
+  endtask
+
+  // Count the traced bypass bins for the group in S2 and drive their values
+  task automatic drive_bypass(output int avail);
+    if (hold_n < 3'd1 || hold_n > 3'd4) fail($sformatf("bypass count %0d", hold_n));
+    avail = 0;
+    while (avail < hold_n && tpos + avail < t_kind.size() && t_kind[tpos+avail] == K_B) avail++;
+    for (int j = 0; j < 4; j++) begin
+      if (j < avail) s2_byp_bits[3-j] = t_a[tpos+j][0];
+    end
+    if (avail == 0)
+      fail($sformatf(
+           "bypass bins requested, trace entry %0d has kind %0d",
+           tpos,
+           (tpos < t_kind.size()) ? t_kind[tpos] : -1
+           ));
+  endtask
+
+  // Check the bins that the unit took from a bypass group and step past them
+  task automatic take_bypass(input int avail, input bit past_trace);
+    if (byp_used < 3'd1 || byp_used > s2_byp_n) begin
+      fail($sformatf("byp_used %0d with %0d bins", byp_used, s2_byp_n));
+    end else if (byp_used > avail && !past_trace) begin
+      fail($sformatf("byp_used %0d past the traced group of %0d", byp_used, avail));
+    end
+    tpos += (byp_used > avail) ? avail : byp_used;
+  endtask
+
+  // Load the candidate that the resolved bin selects into S2
+  task automatic take_candidate(input bit sel);
+    hold_op  = sel ? c1_op : c0_op;
+    hold_ctx = sel ? c1_ctx : c0_ctx;
+    hold_n   = sel ? c1_n : c0_n;
+  endtask
