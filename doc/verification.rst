@@ -392,6 +392,9 @@ line fails the run, as in the simulator, and so does a run longer than
 ``COV_RUN_LIMIT`` seconds (600). Tests that share a build folder run in
 order within their group, the two top-level builds are made first, and the
 groups run in parallel (``COV_JOBS``, by default the number of cores).
+The four residual unit tests keep their runs in folders of their own, so
+each of them is a group. To run some groups alone, set ``COV_GROUPS`` to
+them and ``COV_TOP_BUILDS`` to nothing when ``test_top`` is not among them.
 
 ``dv/coverage/report.py`` merges the data files with
 ``verilator_coverage --write``, exports them in lcov format with

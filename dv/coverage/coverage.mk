@@ -11,12 +11,16 @@ COV_RUN_LIMIT  ?= 600
 COV_SIM        := $(COV_PYTHON) $(ROOT)/$(COV_DIR)/vlsim.py
 
 # Test groups: tests that share a build folder run in order within one group.
-# The longest groups come first so that they start first.
+# The longest groups come first so that they start first. The residual tests
+# keep their runs in folders of their own, so each is a group.
 COV_GROUPS ?= \
   ctu:test_ctu,test_ctu_errors,test_ctu_random,test_ctu_x265 \
   top:test_top \
   eng_model:test_eng_model \
-  res:test_res,test_res_random,test_res_abort,test_res_wrap \
+  res:test_res \
+  res_abort:test_res_abort \
+  res_random:test_res_random \
+  res_wrap:test_res_wrap \
   hdr:test_hdr \
   bin:test_bin \
   nal:test_nal \
