@@ -361,6 +361,7 @@ static void encode(block_t *b)
 
         /* coeff_abs_level_remaining with the version 1 Rice update */
         int num_sig = 0, last_abs = 0, last_rice = 0, invoked = 0;
+        long remaining_from = bins;
         code_escaped = 0;
         for (int n = 15; n >= 0; n--) {
             if (!sig[n])
@@ -411,8 +412,9 @@ static void encode(block_t *b)
                 rec_words[1 + k / 4] |= (uint64_t)(uint16_t)vals[k] << (16 * (k % 4));
             for (int w = 0; w <= words; w++)
                 fprintf(rec_file, "%016llx\n", (unsigned long long)rec_words[w]);
-            /* Mark the sub-block's last bin with its record length and escape flag */
-            fprintf(trace_file, "# sb %d %d\n", words + 1, code_escaped);
+            /* Mark the sub-block's last bin with its record length, escape flag and
+               remaining-level bins */
+            fprintf(trace_file, "# sb %d %d %ld\n", words + 1, code_escaped, bins - remaining_from);
         }
     }
     fprintf(trace_file, "E\n");
@@ -463,12 +465,17 @@ static void fix_hidden_signs(block_t *b)
     }
 }
 
+/* Highest density step of random_block */
+static int density_cap = 5;
+
 static void random_block(block_t *b, int log2, int cidx, int scan, int err)
 {
     int n = 1 << log2, density = rnd_range(0, 5), style = rnd_range(0, 9);
     int bound = rnd_range(0, 3) == 0 ? rnd_range(1, 2 * n - 1) : 2 * n;
     static const int dens_pm[6] = {5, 30, 120, 400, 800, 1000};
     memset(b, 0, sizeof *b);
+    if (density > density_cap)
+        density = density_cap;
     b->log2 = log2;
     b->cidx = cidx;
     b->scan = (log2 > 3) ? 0 : (scan >= 0) ? scan : rnd_range(0, 2);
@@ -585,7 +592,7 @@ int main(int argc, char **argv)
 {
     const char *mode = argc > 5 ? argv[5] : "random";
     if (argc < 5) {
-        fprintf(stderr, "usage: res_gen SEED COUNT TRACE RECORDS [random|escapes|wrap]\n");
+        fprintf(stderr, "usage: res_gen SEED COUNT TRACE RECORDS [random|escapes|closes|wrap]\n");
         return 2;
     }
     rng_state = 0x9E3779B97F4A7C15ull ^ (uint64_t)strtoull(argv[1], 0, 0);
@@ -606,6 +613,16 @@ int main(int argc, char **argv)
     if (!strcmp(mode, "escapes")) {
         while (blocks < count) {
             escape_block(&blk);
+            encode(&blk);
+            blocks++;
+        }
+    } else if (!strcmp(mode, "closes")) {
+        /* Blocks of every kind without errors, 32x32 at one in sixteen and at most 40% dense,
+           so that no replay runs into the cycle limit of the sweep */
+        while (blocks < count) {
+            int log2 = rnd_range(0, 15) == 0 ? 5 : rnd_range(2, 4);
+            density_cap = log2 == 5 ? 3 : 5;
+            random_block(&blk, log2, rnd_range(0, 2), -1, 0);
             encode(&blk);
             blocks++;
         }

@@ -18,7 +18,23 @@ module tb_res_abort #(
   int seed;
   bit fire_at_abort;
   int halt_cycles;
+  bit every_sub_block;
   bit debug;
+
+  // Groups that can hold the last bin of a sub-block
+  localparam int CLOSE_SIGN = 0;
+  localparam int CLOSE_REMAINING = 1;
+  localparam int CLOSE_MIXED = 2;
+  localparam int CLOSE_REGULAR = 3;
+  localparam int CLOSE_KINDS = 4;
+
+  // Aborts at the close of a sub-block: one cycle before its closing cycle, in it and in the
+  // cycle after it (the read error in the closing cycle), with the runs that kept its record
+  int edge_runs[3];
+  int edge_kept[3];
+  int read_error_kind[CLOSE_KINDS];
+  int read_error_escape;
+  int read_error_block_end;
 
   function automatic string fail_context();
     return "";
@@ -27,6 +43,16 @@ module tb_res_abort #(
   task automatic finish_run();
     $display("res_abort: %0d blocks, %0d coded sub-blocks, %0d runs", block_start.size(),
              sb_pos.size(), runs);
+    if (halt_cycles == 0) begin
+      $display(
+          "res_abort: aborts one cycle before the closing cycle %0d (%0d kept), in it %0d (%0d kept), after it %0d (%0d kept)",
+          edge_runs[0], edge_kept[0], edge_runs[1], edge_kept[1], edge_runs[2], edge_kept[2]);
+      $display(
+          "res_abort: read error in the closing cycle: %0d sign groups, %0d remaining-level groups, %0d mixed groups, %0d regular bins, %0d with escape codes, %0d closing their block",
+          read_error_kind[CLOSE_SIGN], read_error_kind[CLOSE_REMAINING],
+          read_error_kind[CLOSE_MIXED], read_error_kind[CLOSE_REGULAR], read_error_escape,
+          read_error_block_end);
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("test_res_abort failed");
     $finish;
@@ -42,22 +68,32 @@ module tb_res_abort #(
     return int'(draw_state % range);
   endfunction
 
-  // Results of a run: the cycle in which each coded sub-block's last bin fired, the record words
-  // written and the trace position reached before the abort
+  // Results of a run: the cycle in which each coded sub-block's last bin fired, with the trace
+  // position and the operation of that cycle, the record words written and the trace position
+  // reached before the abort
   int close_at[$];
+  int close_from[$];
+  logic [3:0] close_op[$];
   longint unsigned got[$];
   int done_pos;
   int sweep_runs;
 
   // Run one block from tb_valid (cycle 0); abort at cycle abort_at, or never if it is negative
   task automatic run_block(input int block, input int abort_at);
-    int rel, avail, first_sb, count, quiet_at;
+    int rel, avail, first_sb, count, quiet_at, from;
+    logic [3:0] op;
     bit active, aborted, returned, ok;
 
     first_sb = block_first_sb[block];
     count = block_sb_count[block];
     close_at.delete();
-    for (int k = 0; k < count; k++) close_at.push_back(-1);
+    close_from.delete();
+    close_op.delete();
+    for (int k = 0; k < count; k++) begin
+      close_at.push_back(-1);
+      close_from.push_back(-1);
+      close_op.push_back(`NEL_OP_NONE);
+    end
     got.delete();
     draw_state = 32'h9E37_79B9 ^ (seed * 32'd7919) ^ (block * 32'd104729);
     if (draw_state == 0) draw_state = 1;
@@ -158,6 +194,8 @@ module tb_res_abort #(
         returned = 1;
         hold_op  = `NEL_OP_NONE;
       end else if (active && s2_fire) begin
+        from = tpos;
+        op = hold_op;
         if (hold_op == `NEL_OP_REG) begin
           tpos++;
           take_candidate(s2_bin);
@@ -167,8 +205,13 @@ module tb_res_abort #(
         end else begin
           take_candidate(1'b0);
         end
-        for (int k = 0; k < count; k++)
-        if (close_at[k] < 0 && sb_pos[first_sb+k] <= tpos) close_at[k] = rel;
+        for (int k = 0; k < count; k++) begin
+          if (close_at[k] < 0 && sb_pos[first_sb+k] <= tpos) begin
+            close_at[k]   = rel;
+            close_from[k] = from;
+            close_op[k]   = op;
+          end
+        end
       end
       rel++;
       if (rel > MAX_CYCLES) begin
@@ -179,7 +222,8 @@ module tb_res_abort #(
     if (!aborted) done_pos = tpos;
   endtask
 
-  // Compare the words written with the records of the sub-blocks closed before the abort
+  // Compare the words written with the records of the sub-blocks whose last bin fired before
+  // the abort cycle, that is in the read error cycle at the latest
   task automatic check_words(input int block, input int abort_at);
     longint unsigned want[$];
     int first_sb;
@@ -221,15 +265,57 @@ module tb_res_abort #(
     passed++;
   endtask
 
+  // Name the group that held the last bin of coded sub-block s
+  function automatic int close_kind(input int s, input int from, input logic [3:0] op);
+    if (op == `NEL_OP_REG) return CLOSE_REGULAR;
+    if (sb_remaining[s] == 0) return CLOSE_SIGN;
+    if (from >= sb_pos[s] - sb_remaining[s]) return CLOSE_REMAINING;
+    return CLOSE_MIXED;
+  endfunction
+
+  // Count an abort next to the closing cycle of sub-block k, and check that the run closed the
+  // sub-block exactly when the abort came after its closing cycle
+  task automatic count_edge(input int block, input int k, input int d, input int abort_at,
+                            input int kind);
+    int s;
+    bit kept;
+    s = block_first_sb[block] + k;
+    kept = sb_pos[s] <= done_pos;
+    if (kept != (d > 0) || (kept && close_at[k] != abort_at - 1)) begin
+      fail($sformatf(
+           "block %0d, sub-block %0d, abort at cycle %0d: closed at cycle %0d in the run, %0d cycles from the closing cycle",
+           block,
+           k,
+           abort_at,
+           close_at[k],
+           d
+           ));
+      return;
+    end
+    edge_runs[d+1]++;
+    edge_kept[d+1] += kept;
+    if (d > 0) begin
+      read_error_kind[kind]++;
+      read_error_escape += sb_escape[s];
+      read_error_block_end += (k == block_sb_count[block] - 1);
+    end
+  endtask
+
   initial begin
     string trace_path, rec_path;
     int ref_close[$];
+    int ref_kind[$];
     int swept;
     int at;
     passed = 0;
     failed = 0;
     runs = 0;
     sweep_runs = 0;
+    foreach (edge_runs[i]) edge_runs[i] = 0;
+    foreach (edge_kept[i]) edge_kept[i] = 0;
+    foreach (read_error_kind[i]) read_error_kind[i] = 0;
+    read_error_escape = 0;
+    read_error_block_end = 0;
     if (!$value$plusargs("trace=%s", trace_path)) trace_path = "abort.trace";
     if (!$value$plusargs("records=%s", rec_path)) rec_path = "abort.hex";
     if (!$value$plusargs("fire_pct=%d", fire_pct)) fire_pct = 85;
@@ -238,6 +324,7 @@ module tb_res_abort #(
     if (!$value$plusargs("before=%d", window_before)) window_before = 3;
     if (!$value$plusargs("after=%d", window_after)) window_after = 4;
     fire_at_abort = $test$plusargs("fire_at_abort");
+    every_sub_block = $test$plusargs("every_sub_block");
     if (!$value$plusargs("halt=%d", halt_cycles)) halt_cycles = 0;
     debug = $test$plusargs("debug");
     read_trace(trace_path);
@@ -250,11 +337,17 @@ module tb_res_abort #(
         $fatal(1);
       end
     end
+    foreach (sb_remaining[s]) begin
+      if (sb_remaining[s] < 0) begin
+        $display("FAIL: sub-block mark %0d of %s gives no remaining-level bins", s, trace_path);
+        $fatal(1);
+      end
+    end
     swept = 0;
-    foreach (sb_escape[k]) if (sb_escape[k]) swept++;
+    foreach (sb_escape[k]) if (sb_escape[k] || every_sub_block) swept++;
     $display(
-        "res_abort: %0d sub-blocks with escape codes, aborts from %0d cycles before to %0d after their close",
-        swept, window_before, window_after);
+        "res_abort: %0d sub-blocks %0s, aborts from %0d cycles before to %0d after their close",
+        swept, every_sub_block ? "in all" : "with escape codes", window_before, window_after);
     $display(
         "res_abort: %0d blocks, %0d coded sub-blocks, %0d record words from %s, TAIL_OVERLAP %0d",
         block_start.size(), sb_pos.size(), exp_words.size(), trace_path, TAIL_OVERLAP);
@@ -267,6 +360,9 @@ module tb_res_abort #(
       runs++;
       check_words(block, -1);
       ref_close = close_at;
+      ref_kind.delete();
+      foreach (close_at[k])
+      ref_kind.push_back(close_kind(block_first_sb[block] + k, close_from[k], close_op[k]));
       if (ref_close.size() != block_sb_count[block])
         fail($sformatf(
              "block %0d: %0d close cycles for %0d coded sub-blocks",
@@ -278,10 +374,10 @@ module tb_res_abort #(
         if (ref_close[k] < 0) fail($sformatf("block %0d: sub-block %0d never closed", block, k));
       end
 
-      // Abort at every cycle of the window around each close of a sub-block with an escape code
+      // Abort at every cycle of the window around each close of a chosen sub-block
       swept = 0;
       foreach (ref_close[k]) begin
-        if (!sb_escape[block_first_sb[block]+k]) continue;
+        if (!sb_escape[block_first_sb[block]+k] && !every_sub_block) continue;
         for (int d = -window_before; d <= window_after; d++) begin
           at = ref_close[k] + d;
           if (at < 1) continue;
@@ -294,12 +390,25 @@ module tb_res_abort #(
           if (close_at[j] >= 0 && close_at[j] != ref_close[j])
             fail($sformatf("block %0d: run with abort at %0d is not the reference run", block, at));
           check_words(block, at);
+          if (halt_cycles == 0 && d >= -1 && d <= 1) count_edge(block, k, d, at, ref_kind[k]);
         end
       end
       if ((block + 1) % 10 == 0)
         $display("res_abort: %0d blocks, %0d runs, %0d checks passed", block + 1, runs, passed);
     end
     if (sweep_runs == 0) fail("no run aborted a block");
+    if (halt_cycles == 0 && window_before >= 1 && window_after >= 1) begin
+      if (edge_runs[2] == 0) fail("no abort in the cycle after a closing cycle");
+      if (every_sub_block) begin
+        if (read_error_kind[CLOSE_SIGN] == 0) fail("no read error at a sign group that closes");
+        if (read_error_kind[CLOSE_REMAINING] == 0)
+          fail("no read error at a remaining-level group that closes");
+        if (read_error_kind[CLOSE_MIXED] == 0)
+          fail("no read error at a group of sign and remaining-level bins that closes");
+        if (read_error_escape == 0) fail("no read error at the close of an escape code");
+        if (read_error_block_end == 0) fail("no read error at the close of a block");
+      end
+    end
     finish_run();
   end
 

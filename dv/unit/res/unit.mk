@@ -189,24 +189,40 @@ TEST_PREREQS += $(RES_BUILD)/files.f
 # OVERRUN, 0 as after an error of another unit)
 RES_ABORT_SOURCES := $(RES_RTL) $(RES_CHECKERS) $(RES_UNIT_DIR)/tb_res_abort.sv
 RES_ABORT_RUNS := 11:40:85:10:1:0 12:40:100:0:1:1 13:40:60:30:1:0 14:40:85:10:0:0 15:40:100:0:0:1
+# Read errors in the closing cycle: generated blocks of every kind without errors, each replayed
+# with an abort one cycle before the closing cycle of every coded sub-block, in it, and in the cycle
+# after it, which follows a read error in the closing cycle: seed, blocks, fire and almost-full
+# percent, TAIL_OVERLAP, and 1 when a bin may fire in the abort cycle
+RES_CLOSE_RUNS := 16:120:85:10:1:0 17:120:100:0:0:1 18:120:60:30:1:1 19:120:85:10:0:0
 
 $(RES_BUILD)/abort.f: $(RES_ABORT_SOURCES) $(RES_HARNESS) $(RES_UNIT_DIR)/unit.mk
 	$(call res_filelist,$@,$(RES_ABORT_SOURCES))
 
 .PHONY: test_res_abort
 test_res_abort: $(RES_BUILD)/abort.f $(RES_BUILD)/res_gen
-	@echo "test_res_abort: residual coding, aborts around the close of sub-blocks with escape codes"
+	@echo "test_res_abort: residual coding, aborts around the close of sub-blocks"
 	@mkdir -p $(RES_BUILD)/abort
 	@cd $(RES_BUILD) && pass=0; fail=0; \
 	for run in $(RES_ABORT_RUNS); do \
 	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; \
 	  overlap=$$5; halt=$$6; name=abort/s$$seed; \
-	  echo "test_res_abort: seed $$seed, $$count blocks, fire $$fire%, almost full $$afull%, TAIL_OVERLAP $$overlap, halt $$halt"; \
+	  echo "test_res_abort: escape codes, seed $$seed, $$count blocks, fire $$fire%, almost full $$afull%, TAIL_OVERLAP $$overlap, halt $$halt"; \
 	  if ./res_gen $$seed $$count $$name.trace $$name.hex escapes && \
 	     $(call sim_run,tb_res_abort,abort.f,-GTAIL_OVERLAP=$$overlap +trace=$$name.trace +records=$$name.hex +seed=$$seed +fire_pct=$$fire +afull_pct=$$afull +halt=$$halt,$$seed) \
 	       >$$name.log 2>&1 && grep -q "^[1-9][0-9]* passed, 0 failed" $$name.log; then \
-	    pass=$$((pass + 1)); grep '^res_abort:' $$name.log | tail -1; tail -1 $$name.log; \
+	    pass=$$((pass + 1)); grep -E '^res_abort: ([0-9]+ blocks, [0-9]+ coded sub-blocks, [0-9]+ runs|aborts)' $$name.log; tail -1 $$name.log; \
 	  else fail=$$((fail + 1)); echo "test_res_abort: seed $$seed failed"; grep -m 10 FAIL $$name.log; tail -2 $$name.log; fi; \
+	done; \
+	for run in $(RES_CLOSE_RUNS); do \
+	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; \
+	  overlap=$$5; late=$$6; name=abort/s$$seed; \
+	  if [ "$$late" = 1 ]; then late=+fire_at_abort; else late=; fi; \
+	  echo "test_res_abort: read errors in the closing cycle, seed $$seed, $$count blocks, fire $$fire%, almost full $$afull%, TAIL_OVERLAP $$overlap, $${late:-no fire at the abort}"; \
+	  if ./res_gen $$seed $$count $$name.trace $$name.hex closes && \
+	     $(call sim_run,tb_res_abort,abort.f,-GTAIL_OVERLAP=$$overlap +trace=$$name.trace +records=$$name.hex +seed=$$seed +fire_pct=$$fire +afull_pct=$$afull +halt=0 +every_sub_block +before=1 +after=1 $$late,$$seed) \
+	       >$$name.log 2>&1 && grep -q "^[1-9][0-9]* passed, 0 failed" $$name.log; then \
+	    pass=$$((pass + 1)); grep '^res_abort:' $$name.log | tail -3; tail -1 $$name.log; \
+	  else fail=$$((fail + 1)); echo "test_res_abort: seed $$seed failed"; grep -m 10 FAIL $$name.log; tail -4 $$name.log; fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
