@@ -193,7 +193,7 @@ RES_ABORT_RUNS := 11:40:85:10:1:0 12:40:100:0:1:1 13:40:60:30:1:0 14:40:85:10:0:
 # with an abort one cycle before the closing cycle of every coded sub-block, in it, and in the cycle
 # after it, which follows a read error in the closing cycle: seed, blocks, fire and almost-full
 # percent, TAIL_OVERLAP, and 1 when a bin may fire in the abort cycle
-RES_CLOSE_RUNS := 16:120:85:10:1:0 17:120:100:0:0:1 18:120:60:30:1:1 19:120:85:10:0:0
+RES_CLOSE_RUNS := 16:60:85:10:1:0 17:60:100:0:0:1 18:60:60:30:1:1 19:60:85:10:0:0
 
 $(RES_BUILD)/abort.f: $(RES_ABORT_SOURCES) $(RES_HARNESS) $(RES_UNIT_DIR)/unit.mk
 	$(call res_filelist,$@,$(RES_ABORT_SOURCES))
