@@ -8,98 +8,8 @@ module tb_res_abort #(
   localparam int MAX_CYCLES = 20000;
   localparam int DRAIN_CYCLES = 8;
 
-  logic clk;
-  logic rst_n;
-  logic abort;
-  logic tb_valid;
-  logic [2:0] tb_log2;
-  logic [1:0] tb_cidx;
-  logic tb_lower;
-  logic [1:0] tb_scan;
-  logic tb_ts_allowed;
-  logic tb_bypass;
-  logic tb_sdh;
-  wire tb_done;
-  wire res_err;
-  wire [7:0] res_err_code;
-  wire [3:0] c0_op, c1_op;
-  wire [7:0] c0_ctx, c1_ctx;
-  wire [2:0] c0_n, c1_n;
-  logic [3:0] s2_op;
-  logic s2_fire;
-  logic s2_bin;
-  logic [3:0] s2_byp_bits;
-  logic [2:0] s2_byp_n;
-  wire [2:0] byp_used;
-  wire byp_done;
-  wire rec_valid;
-  wire [1:0] rec_kind;
-  wire [63:0] rec_data;
-  wire rec_last;
-  wire rec_busy;
-  logic rec_afull;
+`include "tb_res_harness.svh"
 
-  nel_res #(
-      .TAIL_OVERLAP(TAIL_OVERLAP)
-  ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .abort        (abort),
-      .tb_valid     (tb_valid),
-      .tb_log2      (tb_log2),
-      .tb_cidx      (tb_cidx),
-      .tb_lower     (tb_lower),
-      .tb_scan      (tb_scan),
-      .tb_ts_allowed(tb_ts_allowed),
-      .tb_bypass    (tb_bypass),
-      .tb_sdh       (tb_sdh),
-      .tb_done      (tb_done),
-      .res_err      (res_err),
-      .res_err_code (res_err_code),
-      .res_c0_op    (c0_op),
-      .res_c0_ctx   (c0_ctx),
-      .res_c0_n     (c0_n),
-      .res_c1_op    (c1_op),
-      .res_c1_ctx   (c1_ctx),
-      .res_c1_n     (c1_n),
-      .s2_op        (s2_op),
-      .s2_fire      (s2_fire),
-      .s2_bin       (s2_bin),
-      .s2_byp_bits  (s2_byp_bits),
-      .s2_byp_n     (s2_byp_n),
-      .res_byp_used (byp_used),
-      .res_byp_done (byp_done),
-      .res_rec_valid(rec_valid),
-      .res_rec_kind (rec_kind),
-      .res_rec_data (rec_data),
-      .res_rec_last (rec_last),
-      .res_rec_busy (rec_busy),
-      .rec_afull    (rec_afull)
-  );
-
-  // Trace entries
-  localparam int K_X = 0;
-  localparam int K_R = 1;
-  localparam int K_B = 2;
-  localparam int K_E = 3;
-  localparam int K_OTHER = 4;
-  int t_kind[$];
-  int t_a[$];
-  int t_b[$];
-  int t_f[$];
-
-  // Blocks and their coded sub-blocks: trace position after the last bin, record and escape flag
-  int block_start[$];
-  int block_first_sb[$];
-  int block_sb_count[$];
-  int sb_pos[$];
-  int sb_words[$];
-  bit sb_escape[$];
-  int sb_rec_start[$];
-  longint unsigned rec_words[$];
-
-  int passed;
-  int failed;
   int runs;
   int window_before;
   int window_after;
@@ -108,116 +18,44 @@ module tb_res_abort #(
   int seed;
   bit fire_at_abort;
   int halt_cycles;
+  bit every_sub_block;
   bit debug;
 
-  task automatic fail(input string msg);
-    failed++;
-    $display("FAIL: %s", msg);
-    if (failed > 20) finish_run();
-  endtask
+  // Groups that can hold the last bin of a sub-block
+  localparam int CLOSE_SIGN = 0;
+  localparam int CLOSE_REMAINING = 1;
+  localparam int CLOSE_MIXED = 2;
+  localparam int CLOSE_REGULAR = 3;
+  localparam int CLOSE_KINDS = 4;
+
+  // Aborts at the close of a sub-block: one cycle before its closing cycle, in it and in the
+  // cycle after it (the read error in the closing cycle), with the runs that kept its record
+  int edge_runs[3];
+  int edge_kept[3];
+  int read_error_kind[CLOSE_KINDS];
+  int read_error_escape;
+  int read_error_block_end;
+
+  function automatic string fail_context();
+    return "";
+  endfunction
 
   task automatic finish_run();
     $display("res_abort: %0d blocks, %0d coded sub-blocks, %0d runs", block_start.size(),
              sb_pos.size(), runs);
+    if (halt_cycles == 0) begin
+      $display(
+          "res_abort: aborts one cycle before the closing cycle %0d (%0d kept), in it %0d (%0d kept), after it %0d (%0d kept)",
+          edge_runs[0], edge_kept[0], edge_runs[1], edge_kept[1], edge_runs[2], edge_kept[2]);
+      $display(
+          "res_abort: read error in the closing cycle: %0d sign groups, %0d remaining-level groups, %0d mixed groups, %0d regular bins, %0d with escape codes, %0d closing their block",
+          read_error_kind[CLOSE_SIGN], read_error_kind[CLOSE_REMAINING],
+          read_error_kind[CLOSE_MIXED], read_error_kind[CLOSE_REGULAR], read_error_escape,
+          read_error_block_end);
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("test_res_abort failed");
     $finish;
-  endtask
-
-  // Read the bin trace with the sub-block marks
-  task automatic read_trace(input string path);
-    int fd, n, a, b, c, d, e, f, g, kind;
-    string line;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("FAIL: cannot open trace %s", path);
-      $fatal(1);
-    end
-    while (!$feof(
-        fd
-    )) begin
-      line = "";
-      n = $fgets(line, fd);
-      if (n <= 0) continue;
-      kind = K_OTHER;
-      a = 0;
-      b = 0;
-      c = 0;
-      case (line.getc(
-          0
-      ))
-        "X": begin
-          g = 0;
-          n = $sscanf(line, "X %d %d %d %d %d %d %d", a, b, c, d, e, f, g);
-          kind = K_X;
-          c = c | (d << 2) | (e << 3) | (f << 4) | (g << 5);
-          block_start.push_back(t_kind.size());
-          block_first_sb.push_back(sb_pos.size());
-          block_sb_count.push_back(0);
-        end
-        "R": begin
-          n = $sscanf(line, "R %d %d", a, b);
-          kind = K_R;
-        end
-        "B": begin
-          n = $sscanf(line, "B %d", a);
-          kind = K_B;
-        end
-        "E": kind = K_E;
-        "#": begin
-          if ($sscanf(line, "# sb %d %d", a, b) == 2) begin
-            sb_pos.push_back(t_kind.size());
-            sb_words.push_back(a);
-            sb_escape.push_back(b != 0);
-            block_sb_count[block_sb_count.size()-1]++;
-          end
-          continue;
-        end
-        default: kind = K_OTHER;
-      endcase
-      t_kind.push_back(kind);
-      t_a.push_back(a);
-      t_b.push_back(b);
-      t_f.push_back(c);
-    end
-    $fclose(fd);
-  endtask
-
-  // Read the coefficient records, one per coded sub-block in order
-  task automatic read_records(input string path);
-    int fd, n, i, len;
-    bit in_ctu;
-    string line;
-    longint unsigned word;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("FAIL: cannot open records %s", path);
-      $fatal(1);
-    end
-    in_ctu = 0;
-    while (!$feof(
-        fd
-    )) begin
-      line = "";
-      n = $fgets(line, fd);
-      if (n <= 0) continue;
-      if (line.getc(0) == "#") begin
-        if (line.substr(0, 4) == "# ctu") in_ctu = 1;
-        continue;
-      end
-      if (in_ctu && $sscanf(line, "%h", word) == 1) rec_words.push_back(word);
-    end
-    $fclose(fd);
-    i = 0;
-    foreach (sb_words[k]) begin
-      sb_rec_start.push_back(i);
-      if (i >= rec_words.size() || rec_words[i][7:0] != 8'h14 ||
-          int'(rec_words[i][19:8]) + 1 != sb_words[k]) begin
-        $display("FAIL: record %0d does not match its sub-block mark", k);
-        $fatal(1);
-      end
-      i += sb_words[k];
-    end
   endtask
 
   // Stimulus draws from a generator that restarts for every run of a block
@@ -230,31 +68,32 @@ module tb_res_abort #(
     return int'(draw_state % range);
   endfunction
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  // Results of a run: the cycle in which each coded sub-block's last bin fired, the record words
-  // written and the trace position reached before the abort
+  // Results of a run: the cycle in which each coded sub-block's last bin fired, with the trace
+  // position and the operation of that cycle, the record words written and the trace position
+  // reached before the abort
   int close_at[$];
+  int close_from[$];
+  logic [3:0] close_op[$];
   longint unsigned got[$];
   int done_pos;
   int sweep_runs;
 
   // Run one block from tb_valid (cycle 0); abort at cycle abort_at, or never if it is negative
   task automatic run_block(input int block, input int abort_at);
-    int tpos, rel, avail, first_sb, count, quiet_at;
-    bit active, aborted, returned;
-    logic [3:0] hold_op;
-    logic [7:0] hold_ctx;
-    logic [2:0] hold_n;
-    bit sel;
+    int rel, avail, first_sb, count, quiet_at, from;
+    logic [3:0] op;
+    bit active, aborted, returned, ok;
 
     first_sb = block_first_sb[block];
     count = block_sb_count[block];
     close_at.delete();
-    for (int k = 0; k < count; k++) close_at.push_back(-1);
+    close_from.delete();
+    close_op.delete();
+    for (int k = 0; k < count; k++) begin
+      close_at.push_back(-1);
+      close_from.push_back(-1);
+      close_op.push_back(`NEL_OP_NONE);
+    end
     got.delete();
     draw_state = 32'h9E37_79B9 ^ (seed * 32'd7919) ^ (block * 32'd104729);
     if (draw_state == 0) draw_state = 1;
@@ -278,15 +117,7 @@ module tb_res_abort #(
       abort = 1'b0;
       tb_valid = 1'b0;
       if (rel == 0) begin
-        tb_valid = 1'b1;
-        tb_log2 = t_a[tpos][2:0];
-        tb_cidx = t_b[tpos][1:0];
-        tb_lower = t_f[tpos][5];
-        tb_scan = t_f[tpos][1:0];
-        tb_ts_allowed = t_f[tpos][2];
-        tb_bypass = t_f[tpos][3];
-        tb_sdh = t_f[tpos][4];
-        tpos++;
+        drive_block();
         active = 1;
       end
       if (rel == abort_at) begin
@@ -311,21 +142,12 @@ module tb_res_abort #(
       #1;
       avail = 0;
       if (active && hold_op == `NEL_OP_REG) begin
-        if (tpos >= t_kind.size() || t_kind[tpos] != K_R || t_a[tpos] != hold_ctx) begin
-          fail($sformatf(
-               "block %0d: regular bin ctx %0d requested at trace entry %0d", block, hold_ctx, tpos
-               ));
-          finish_run();
-        end
-        s2_bin = t_b[tpos][0];
+        drive_regular(ok);
+        if (!ok) finish_run();
       end else if (active && hold_op == `NEL_OP_BYP) begin
-        while (avail < hold_n && tpos + avail < t_kind.size() && t_kind[tpos+avail] == K_B) avail++;
-        if (avail == 0) begin
-          fail($sformatf("block %0d: bypass bins requested at trace entry %0d", block, tpos));
-          finish_run();
-        end
+        drive_bypass(avail);
+        if (avail == 0) finish_run();
         s2_byp_n = draw(int'(hold_n)) + 1;
-        for (int j = 0; j < 4; j++) if (j < avail) s2_byp_bits[3-j] = t_a[tpos+j][0];
       end else if (active && hold_op != `NEL_OP_NONE) begin
         fail($sformatf("block %0d: unexpected operation %0d", block, hold_op));
       end
@@ -372,27 +194,24 @@ module tb_res_abort #(
         returned = 1;
         hold_op  = `NEL_OP_NONE;
       end else if (active && s2_fire) begin
-        sel = 0;
+        from = tpos;
+        op = hold_op;
         if (hold_op == `NEL_OP_REG) begin
-          sel = s2_bin;
           tpos++;
+          take_candidate(s2_bin);
         end else if (hold_op == `NEL_OP_BYP) begin
-          if (byp_used < 3'd1 || byp_used > s2_byp_n || byp_used > avail)
-            fail($sformatf(
-                 "block %0d: byp_used %0d with %0d bins, %0d traced",
-                 block,
-                 byp_used,
-                 s2_byp_n,
-                 avail
-                 ));
-          tpos += byp_used;
-          sel = byp_done;
+          take_bypass(avail, 0);
+          take_candidate(byp_done);
+        end else begin
+          take_candidate(1'b0);
         end
-        hold_op  = sel ? c1_op : c0_op;
-        hold_ctx = sel ? c1_ctx : c0_ctx;
-        hold_n   = sel ? c1_n : c0_n;
-        for (int k = 0; k < count; k++)
-        if (close_at[k] < 0 && sb_pos[first_sb+k] <= tpos) close_at[k] = rel;
+        for (int k = 0; k < count; k++) begin
+          if (close_at[k] < 0 && sb_pos[first_sb+k] <= tpos) begin
+            close_at[k]   = rel;
+            close_from[k] = from;
+            close_op[k]   = op;
+          end
+        end
       end
       rel++;
       if (rel > MAX_CYCLES) begin
@@ -403,7 +222,8 @@ module tb_res_abort #(
     if (!aborted) done_pos = tpos;
   endtask
 
-  // Compare the words written with the records of the sub-blocks closed before the abort
+  // Compare the words written with the records of the sub-blocks whose last bin fired before
+  // the abort cycle, that is in the read error cycle at the latest
   task automatic check_words(input int block, input int abort_at);
     longint unsigned want[$];
     int first_sb;
@@ -414,7 +234,7 @@ module tb_res_abort #(
       if (sb_pos[first_sb+k] <= done_pos) begin
         kept++;
         for (int w = 0; w < sb_words[first_sb+k]; w++)
-        want.push_back(rec_words[sb_rec_start[first_sb+k]+w]);
+        want.push_back(exp_words[sb_rec_start[first_sb+k]+w]);
       end
     end
     if (got.size() != want.size()) begin
@@ -445,15 +265,57 @@ module tb_res_abort #(
     passed++;
   endtask
 
+  // Name the group that held the last bin of coded sub-block s
+  function automatic int close_kind(input int s, input int from, input logic [3:0] op);
+    if (op == `NEL_OP_REG) return CLOSE_REGULAR;
+    if (sb_remaining[s] == 0) return CLOSE_SIGN;
+    if (from >= sb_pos[s] - sb_remaining[s]) return CLOSE_REMAINING;
+    return CLOSE_MIXED;
+  endfunction
+
+  // Count an abort next to the closing cycle of sub-block k, and check that the run closed the
+  // sub-block exactly when the abort came after its closing cycle
+  task automatic count_edge(input int block, input int k, input int d, input int abort_at,
+                            input int kind);
+    int s;
+    bit kept;
+    s = block_first_sb[block] + k;
+    kept = sb_pos[s] <= done_pos;
+    if (kept != (d > 0) || (kept && close_at[k] != abort_at - 1)) begin
+      fail($sformatf(
+           "block %0d, sub-block %0d, abort at cycle %0d: closed at cycle %0d in the run, %0d cycles from the closing cycle",
+           block,
+           k,
+           abort_at,
+           close_at[k],
+           d
+           ));
+      return;
+    end
+    edge_runs[d+1]++;
+    edge_kept[d+1] += kept;
+    if (d > 0) begin
+      read_error_kind[kind]++;
+      read_error_escape += sb_escape[s];
+      read_error_block_end += (k == block_sb_count[block] - 1);
+    end
+  endtask
+
   initial begin
     string trace_path, rec_path;
     int ref_close[$];
+    int ref_kind[$];
     int swept;
     int at;
     passed = 0;
     failed = 0;
     runs = 0;
     sweep_runs = 0;
+    foreach (edge_runs[i]) edge_runs[i] = 0;
+    foreach (edge_kept[i]) edge_kept[i] = 0;
+    foreach (read_error_kind[i]) read_error_kind[i] = 0;
+    read_error_escape = 0;
+    read_error_block_end = 0;
     if (!$value$plusargs("trace=%s", trace_path)) trace_path = "abort.trace";
     if (!$value$plusargs("records=%s", rec_path)) rec_path = "abort.hex";
     if (!$value$plusargs("fire_pct=%d", fire_pct)) fire_pct = 85;
@@ -462,37 +324,35 @@ module tb_res_abort #(
     if (!$value$plusargs("before=%d", window_before)) window_before = 3;
     if (!$value$plusargs("after=%d", window_after)) window_after = 4;
     fire_at_abort = $test$plusargs("fire_at_abort");
+    every_sub_block = $test$plusargs("every_sub_block");
     if (!$value$plusargs("halt=%d", halt_cycles)) halt_cycles = 0;
     debug = $test$plusargs("debug");
     read_trace(trace_path);
     read_records(rec_path);
+    lower_from_tu_records();
+    foreach (block_err[b]) begin
+      if (block_err[b]) begin
+        $display("FAIL: block %0d of %s has an error, the sweep takes good blocks only", b,
+                 trace_path);
+        $fatal(1);
+      end
+    end
+    foreach (sb_remaining[s]) begin
+      if (sb_remaining[s] < 0) begin
+        $display("FAIL: sub-block mark %0d of %s gives no remaining-level bins", s, trace_path);
+        $fatal(1);
+      end
+    end
     swept = 0;
-    foreach (sb_escape[k]) if (sb_escape[k]) swept++;
+    foreach (sb_escape[k]) if (sb_escape[k] || every_sub_block) swept++;
     $display(
-        "res_abort: %0d sub-blocks with escape codes, aborts from %0d cycles before to %0d after their close",
-        swept, window_before, window_after);
+        "res_abort: %0d sub-blocks %0s, aborts from %0d cycles before to %0d after their close",
+        swept, every_sub_block ? "in all" : "with escape codes", window_before, window_after);
     $display(
         "res_abort: %0d blocks, %0d coded sub-blocks, %0d record words from %s, TAIL_OVERLAP %0d",
-        block_start.size(), sb_pos.size(), rec_words.size(), trace_path, TAIL_OVERLAP);
+        block_start.size(), sb_pos.size(), exp_words.size(), trace_path, TAIL_OVERLAP);
 
-    rst_n = 1'b0;
-    abort = 1'b0;
-    tb_valid = 1'b0;
-    tb_log2 = 3'd2;
-    tb_cidx = 2'd0;
-    tb_lower = 1'b0;
-    tb_scan = 2'd0;
-    tb_ts_allowed = 1'b0;
-    tb_bypass = 1'b0;
-    tb_sdh = 1'b0;
-    s2_op = `NEL_OP_NONE;
-    s2_fire = 1'b0;
-    s2_bin = 1'b0;
-    s2_byp_bits = 4'd0;
-    s2_byp_n = 3'd1;
-    rec_afull = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
+    reset_unit();
 
     foreach (block_start[block]) begin
       // Find the close cycles without an abort, and check every record
@@ -500,6 +360,9 @@ module tb_res_abort #(
       runs++;
       check_words(block, -1);
       ref_close = close_at;
+      ref_kind.delete();
+      foreach (close_at[k])
+      ref_kind.push_back(close_kind(block_first_sb[block] + k, close_from[k], close_op[k]));
       if (ref_close.size() != block_sb_count[block])
         fail($sformatf(
              "block %0d: %0d close cycles for %0d coded sub-blocks",
@@ -511,10 +374,10 @@ module tb_res_abort #(
         if (ref_close[k] < 0) fail($sformatf("block %0d: sub-block %0d never closed", block, k));
       end
 
-      // Abort at every cycle of the window around each close of a sub-block with an escape code
+      // Abort at every cycle of the window around each close of a chosen sub-block
       swept = 0;
       foreach (ref_close[k]) begin
-        if (!sb_escape[block_first_sb[block]+k]) continue;
+        if (!sb_escape[block_first_sb[block]+k] && !every_sub_block) continue;
         for (int d = -window_before; d <= window_after; d++) begin
           at = ref_close[k] + d;
           if (at < 1) continue;
@@ -527,12 +390,25 @@ module tb_res_abort #(
           if (close_at[j] >= 0 && close_at[j] != ref_close[j])
             fail($sformatf("block %0d: run with abort at %0d is not the reference run", block, at));
           check_words(block, at);
+          if (halt_cycles == 0 && d >= -1 && d <= 1) count_edge(block, k, d, at, ref_kind[k]);
         end
       end
       if ((block + 1) % 10 == 0)
         $display("res_abort: %0d blocks, %0d runs, %0d checks passed", block + 1, runs, passed);
     end
     if (sweep_runs == 0) fail("no run aborted a block");
+    if (halt_cycles == 0 && window_before >= 1 && window_after >= 1) begin
+      if (edge_runs[2] == 0) fail("no abort in the cycle after a closing cycle");
+      if (every_sub_block) begin
+        if (read_error_kind[CLOSE_SIGN] == 0) fail("no read error at a sign group that closes");
+        if (read_error_kind[CLOSE_REMAINING] == 0)
+          fail("no read error at a remaining-level group that closes");
+        if (read_error_kind[CLOSE_MIXED] == 0)
+          fail("no read error at a group of sign and remaining-level bins that closes");
+        if (read_error_escape == 0) fail("no read error at the close of an escape code");
+        if (read_error_block_end == 0) fail("no read error at the close of a block");
+      end
+    end
     finish_run();
   end
 
