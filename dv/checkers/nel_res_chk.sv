@@ -73,9 +73,13 @@ module nel_res_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || abort)
       (phase_reg == P_HOLD) |-> (s2_op == `NEL_OP_NONE));
 
+  // Leave the abort cycle out of the antecedent. That abort sends the phase to IDLE at the
+  // next edge, and disable iff, which reads abort at current values, misses the one-cycle
+  // pulse once it has fallen there.
   a_hold_until_checked :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
-      ((phase_reg == P_HOLD) && res_rec_busy) |=> ((phase_reg == P_HOLD) || (phase_reg == P_ERR)));
+      ((phase_reg == P_HOLD) && res_rec_busy && !abort) |=>
+      ((phase_reg == P_HOLD) || (phase_reg == P_ERR)));
 
   // Bypass bins consumed within the delivered bins
   a_byp_used_range :
