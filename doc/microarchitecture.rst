@@ -1753,8 +1753,13 @@ pictures, and 4:4:4) also take bitstream read errors, 205 runs in all, in a
 second simulation of the same target. A clean run counts the stream's
 bitstream beats, and each run then answers one beat drawn from the seed
 with an error response, so the error reaches
-the engine at a different bin each time. The test attributes the error to
-the picture whose access unit holds the failed range, which must complete
+the engine at a different bin each time. Two more runs (``slices6_hold``)
+answer beats 46 and 60 of the six-slice stream. Their errors abort the
+segment while the residual unit holds a sub-block for its range check and
+the record writer is still writing that sub-block's record, which the cover
+point ``c_abort_in_hold`` of the residual checker counts. The test
+attributes the error to the picture whose access unit holds the failed
+range, which must complete
 with ``AXI_READ``. The segment whose slice end record carries ``AXI_READ``
 is the stopped one. The segments before it must hold the model's records,
 and each later one the model's records with status 0 or no CTU. The

@@ -81,6 +81,10 @@ module nel_res_chk #(
       ((phase_reg == P_HOLD) && res_rec_busy && !abort) |=>
       ((phase_reg == P_HOLD) || (phase_reg == P_ERR)));
 
+  // Abort during a held sub-block's record
+  c_abort_in_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) (phase_reg == P_HOLD) && res_rec_busy && abort);
+
   // Bypass bins consumed within the delivered bins
   a_byp_used_range :
   assert property (@(posedge clk) disable iff (!rst_n || abort)

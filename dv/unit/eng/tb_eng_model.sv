@@ -595,6 +595,20 @@ module tb_eng_model;
     end
   end
 
+  // Read a list of beats such as 46:60
+  function automatic void beat_list(input string text, ref int beats[$]);
+    int value = 0;
+    beats.delete();
+    for (int i = 0; i <= text.len(); i++) begin
+      if ((i == text.len()) || (text[i] == ":")) begin
+        beats.push_back(value);
+        value = 0;
+      end else begin
+        value = 10 * value + int'(text[i]) - int'("0");
+      end
+    end
+  endfunction
+
   function automatic string startup_text(ref longint samples[$], input int first);
     longint total = 0;
     longint most = 0;
@@ -1238,6 +1252,7 @@ module tb_eng_model;
     int placements;
     int beats;
     int beat;
+    int listed[$];
     string run;
     int seed = 1;
     int streams = 0;
@@ -1293,6 +1308,12 @@ module tb_eng_model;
       end
       placements = 0;
       if ((fields == 3) && ($sscanf(option, "bserr=%d", placements) != 1)) placements = 0;
+      // Take listed beats in place of drawn ones
+      listed.delete();
+      if ((fields == 3) && (option.len() > 7) && (option.substr(0, 6) == "bserr=@")) begin
+        beat_list(option.substr(7, option.len() - 1), listed);
+        placements = listed.size();
+      end
 
       // Bitstream read errors: a clean run counts the beats, then each run fails one of them
       if (placements > 0) begin
@@ -1301,7 +1322,13 @@ module tb_eng_model;
         run_stream(path, name, dump_dir, 0, 1, -1, 1'b0, 0);
         beats = bs.err_count;
         for (int k = 0; k < placements; k++) begin
-          beat = $urandom_range(beats, 1);
+          if (listed.size() > 0) begin
+            beat = listed[k];
+            check((beat >= 1) && (beat <= beats), $sformatf(
+                  "%s: listed beat %0d within the %0d beats of the stream", name, beat, beats));
+          end else begin
+            beat = $urandom_range(beats, 1);
+          end
           run = $sformatf("%s_%0d", name, k);
           $display("stream %s: %s, bitstream read error on beat %0d of %0d", run, path, beat, beats);
           run_stream(path, run, dump_dir, 0, 1, -1, 1'b0, beat);
