@@ -59,19 +59,40 @@ module nel_ctu_sao (
   reg  [4:0] value_reg;
   reg  [4:0] value_next;
   reg        merge_left_reg;
-  reg        merge_left_next;
   reg        merge_up_reg;
-  reg        merge_up_next;
   reg  [1:0] type_y_reg;
   reg  [1:0] type_y_next;
   reg  [1:0] type_c_reg;
   reg  [1:0] type_c_next;
-  reg  [4:0] abs_reg                                                    [0:11];
-  reg  [3:0] sign_reg                                                   [ 0:2];
-  reg  [2:0] sign_count_reg                                             [ 0:2];
-  reg  [4:0] band_reg                                                   [ 0:2];
+  reg  [4:0] abs_reg                                                       [0:11];
+  reg  [3:0] sign_reg                                                      [ 0:2];
+  reg  [2:0] sign_count_reg                                                [ 0:2];
+  reg  [4:0] band_reg                                                      [ 0:2];
   reg  [1:0] eo_y_reg;
   reg  [1:0] eo_c_reg;
+
+  // Writes of the previous edge, which reach storage one cycle late
+  reg        late_ml_reg;
+  reg        late_mu_reg;
+  reg        late_abs_reg;
+  reg        late_sign_reg;
+  reg        late_count_reg;
+  reg        late_band_reg;
+  reg        late_eo_reg;
+  reg        late_bin_reg;
+  reg  [3:0] late_slot_reg;
+  reg  [4:0] late_value_reg;
+  reg  [2:0] late_count_value_reg;
+
+  // Stored values with the late write applied
+  reg  [4:0] abs_view                                                      [0:11];
+  reg  [3:0] sign_view                                                     [ 0:2];
+  reg  [2:0] sign_count_view                                               [ 0:2];
+  reg  [4:0] band_view                                                     [ 0:2];
+  reg  [1:0] eo_y_view;
+  reg  [1:0] eo_c_view;
+  wire       merge_left_view = late_ml_reg ? late_bin_reg : merge_left_reg;
+  wire       merge_up_view = late_mu_reg ? late_bin_reg : merge_up_reg;
 
   // Offset range per component
   wire [3:0] depth_cur = (cidx_reg == 2'd0) ? bit_depth_y : bit_depth_c;
@@ -103,9 +124,9 @@ module nel_ctu_sao (
   wire [4:0] abs_last = value_reg + {2'd0, ones};
   wire [1:0] base_idx = (cidx_reg == 2'd0) ? 2'd0 : (cidx_reg == 2'd1) ? 2'd1 : 2'd2;
   wire [3:0] abs_base = {base_idx, 2'b00};
-  wire [2:0] nonzero_count = {2'd0, abs_reg[abs_base] != 5'd0} +
-                             {2'd0, abs_reg[abs_base+4'd1] != 5'd0} +
-                             {2'd0, abs_reg[abs_base+4'd2] != 5'd0} +
+  wire [2:0] nonzero_count = {2'd0, abs_view[abs_base] != 5'd0} +
+                             {2'd0, abs_view[abs_base+4'd1] != 5'd0} +
+                             {2'd0, abs_view[abs_base+4'd2] != 5'd0} +
                              {2'd0, abs_last != 5'd0};
 
   // Operation helpers
@@ -225,15 +246,13 @@ module nel_ctu_sao (
   wire step = active && s2_fire;
 
   always @(*) begin
-    elem_next       = elem_reg;
-    cidx_next       = cidx_reg;
-    idx_next        = idx_reg;
-    remaining_next  = remaining_reg;
-    value_next      = value_reg;
-    merge_left_next = merge_left_reg;
-    merge_up_next   = merge_up_reg;
-    type_y_next     = type_y_reg;
-    type_c_next     = type_c_reg;
+    elem_next      = elem_reg;
+    cidx_next      = cidx_reg;
+    idx_next       = idx_reg;
+    remaining_next = remaining_reg;
+    value_next     = value_reg;
+    type_y_next    = type_y_reg;
+    type_c_next    = type_c_reg;
     if (step) begin
       if (is_byp) begin
         remaining_next = remaining_reg - {3'd0, used};
@@ -245,16 +264,14 @@ module nel_ctu_sao (
       end
       case (elem_reg)
         EL_ML: begin
-          merge_left_next = s2_bin;
           if (!s2_bin) begin
             elem_next = up_ok ? EL_MU : EL_T0;
             cidx_next = sao_luma ? 2'd0 : 2'd1;
           end
         end
         EL_MU: begin
-          merge_up_next = s2_bin;
-          elem_next     = EL_T0;
-          cidx_next     = sao_luma ? 2'd0 : 2'd1;
+          elem_next = EL_T0;
+          cidx_next = sao_luma ? 2'd0 : 2'd1;
         end
         EL_T0: begin
           if (s2_bin) begin
@@ -321,13 +338,11 @@ module nel_ctu_sao (
       endcase
     end
     if (ctu_start) begin
-      merge_left_next = 1'b0;
-      merge_up_next   = 1'b0;
-      type_y_next     = TYPE_NONE;
-      type_c_next     = TYPE_NONE;
-      idx_next        = 2'd0;
-      value_next      = 5'd0;
-      remaining_next  = 6'd0;
+      type_y_next    = TYPE_NONE;
+      type_c_next    = TYPE_NONE;
+      idx_next       = 2'd0;
+      value_next     = 5'd0;
+      remaining_next = 6'd0;
       if (left_ok) begin
         elem_next = EL_ML;
       end else if (up_ok) begin
@@ -344,47 +359,125 @@ module nel_ctu_sao (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      elem_reg       <= EL_ML;
-      cidx_reg       <= 2'd0;
-      idx_reg        <= 2'd0;
-      remaining_reg  <= 6'd0;
-      value_reg      <= 5'd0;
-      merge_left_reg <= 1'b0;
-      merge_up_reg   <= 1'b0;
-      type_y_reg     <= TYPE_NONE;
-      type_c_reg     <= TYPE_NONE;
+      elem_reg      <= EL_ML;
+      cidx_reg      <= 2'd0;
+      idx_reg       <= 2'd0;
+      remaining_reg <= 6'd0;
+      value_reg     <= 5'd0;
+      type_y_reg    <= TYPE_NONE;
+      type_c_reg    <= TYPE_NONE;
     end else begin
-      elem_reg       <= elem_next;
-      cidx_reg       <= cidx_next;
-      idx_reg        <= idx_next;
-      remaining_reg  <= remaining_next;
-      value_reg      <= value_next;
-      merge_left_reg <= merge_left_next;
-      merge_up_reg   <= merge_up_next;
-      type_y_reg     <= type_y_next;
-      type_c_reg     <= type_c_next;
+      elem_reg      <= elem_next;
+      cidx_reg      <= cidx_next;
+      idx_reg       <= idx_next;
+      remaining_reg <= remaining_next;
+      value_reg     <= value_next;
+      type_y_reg    <= type_y_next;
+      type_c_reg    <= type_c_next;
+    end
+  end
+
+  // Capture the values decided at this edge. Only these few registers take the bin in its
+  // cycle, and the wide storage below takes them one cycle later.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_ml_reg    <= 1'b0;
+      late_mu_reg    <= 1'b0;
+      late_abs_reg   <= 1'b0;
+      late_sign_reg  <= 1'b0;
+      late_count_reg <= 1'b0;
+      late_band_reg  <= 1'b0;
+      late_eo_reg    <= 1'b0;
+    end else begin
+      late_ml_reg    <= step && (elem_reg == EL_ML);
+      late_mu_reg    <= step && (elem_reg == EL_MU);
+      late_abs_reg   <= step && (elem_reg == EL_ABS) && group_done;
+      late_sign_reg  <= step && (elem_reg == EL_SIGN) && group_done;
+      late_count_reg <= step && (elem_reg == EL_ABS) && group_done && (idx_reg == 2'd3);
+      late_band_reg  <= step && (elem_reg == EL_BAND) && group_done;
+      late_eo_reg    <= step && (elem_reg == EL_EO) && group_done;
+    end
+  end
+  always @(posedge clk) begin
+    late_bin_reg         <= s2_bin;
+    late_slot_reg        <= {base_idx, idx_reg};
+    late_value_reg       <= (elem_reg == EL_ABS) ? abs_last : value_fl;
+    late_count_value_reg <= (type_cur == TYPE_BAND) ? nonzero_count : 3'd0;
+  end
+
+  // Apply the late write to the readers of this cycle
+  integer v;
+  always @(*) begin
+    for (v = 0; v < 12; v = v + 1) begin
+      abs_view[v] = abs_reg[v];
+      if (late_abs_reg && (late_slot_reg == v[3:0])) begin
+        abs_view[v] = late_value_reg;
+      end
+    end
+    for (v = 0; v < 3; v = v + 1) begin
+      sign_view[v]       = sign_reg[v];
+      sign_count_view[v] = sign_count_reg[v];
+      band_view[v]       = band_reg[v];
+      if (late_slot_reg[3:2] == v[1:0]) begin
+        if (late_sign_reg) begin
+          sign_view[v] = late_value_reg[3:0];
+        end
+        if (late_count_reg) begin
+          sign_count_view[v] = late_count_value_reg;
+        end
+        if (late_band_reg) begin
+          band_view[v] = late_value_reg;
+        end
+      end
+    end
+    eo_y_view = eo_y_reg;
+    eo_c_view = eo_c_reg;
+    if (late_eo_reg) begin
+      if (late_slot_reg[3:2] == 2'd0) begin
+        eo_y_view = late_value_reg[1:0];
+      end else begin
+        eo_c_view = late_value_reg[1:0];
+      end
     end
   end
 
   // Offset, sign, band and class values
   always @(posedge clk) begin
-    if (step && elem_reg == EL_ABS && group_done) begin
-      abs_reg[{base_idx, idx_reg}] <= abs_last;
+    if (late_abs_reg) begin
+      abs_reg[late_slot_reg] <= late_value_reg;
     end
-    if (step && elem_reg == EL_SIGN && group_done) begin
-      sign_reg[base_idx] <= value_fl[3:0];
+    if (late_sign_reg) begin
+      sign_reg[late_slot_reg[3:2]] <= late_value_reg[3:0];
     end
-    if (step && elem_reg == EL_ABS && group_done && idx_reg == 2'd3) begin
-      sign_count_reg[base_idx] <= (type_cur == TYPE_BAND) ? nonzero_count : 3'd0;
+    if (late_count_reg) begin
+      sign_count_reg[late_slot_reg[3:2]] <= late_count_value_reg;
     end
-    if (step && elem_reg == EL_BAND && group_done) begin
-      band_reg[base_idx] <= value_fl;
+    if (late_band_reg) begin
+      band_reg[late_slot_reg[3:2]] <= late_value_reg;
     end
-    if (step && elem_reg == EL_EO && group_done) begin
-      if (cidx_reg == 2'd0) begin
-        eo_y_reg <= value_fl[1:0];
+    if (late_eo_reg) begin
+      if (late_slot_reg[3:2] == 2'd0) begin
+        eo_y_reg <= late_value_reg[1:0];
       end else begin
-        eo_c_reg <= value_fl[1:0];
+        eo_c_reg <= late_value_reg[1:0];
+      end
+    end
+  end
+
+  // Merge flags, cleared at each CTU
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      merge_left_reg <= 1'b0;
+      merge_up_reg   <= 1'b0;
+    end else if (ctu_start) begin
+      merge_left_reg <= 1'b0;
+      merge_up_reg   <= 1'b0;
+    end else begin
+      if (late_ml_reg) begin
+        merge_left_reg <= late_bin_reg;
+      end
+      if (late_mu_reg) begin
+        merge_up_reg <= late_bin_reg;
       end
     end
   end
@@ -406,18 +499,18 @@ module nel_ctu_sao (
       comp_word[c]      = 64'd0;
       comp_word[c][1:0] = c[1:0];
       if (comp_type == TYPE_BAND) begin
-        comp_word[c][6:2] = band_reg[c];
+        comp_word[c][6:2] = band_view[c];
       end else begin
-        comp_word[c][8:7] = (c == 0) ? eo_y_reg : eo_c_reg;
+        comp_word[c][8:7] = (c == 0) ? eo_y_view : eo_c_view;
       end
-      sign_pos = sign_count_reg[c];
+      sign_pos = sign_count_view[c];
       for (k = 0; k < 4; k = k + 1) begin
-        offset_abs = abs_reg[c*4+k];
+        offset_abs = abs_view[c*4+k];
         if (comp_type == TYPE_BAND) begin
           offset_neg = 1'b0;
           if (offset_abs != 5'd0) begin
             sign_pos   = sign_pos - 3'd1;
-            offset_neg = sign_reg[c][sign_pos[1:0]];
+            offset_neg = sign_view[c][sign_pos[1:0]];
           end
         end else begin
           offset_neg = k >= 2;
@@ -428,7 +521,7 @@ module nel_ctu_sao (
     end
   end
 
-  assign rec_word0_fields = {10'd0, type_c_reg, type_y_reg, merge_up_reg, merge_left_reg, 48'd0};
+  assign rec_word0_fields = {10'd0, type_c_reg, type_y_reg, merge_up_view, merge_left_view, 48'd0};
   assign rec_comp_present = comp_present;
   assign rec_comp_words   = {comp_word[2], comp_word[1], comp_word[0]};
 
