@@ -92,8 +92,7 @@ module nel_ctu_pu (
   reg  [ 3:0] ones_next;
   reg  [15:0] abs_reg;
   reg  [15:0] abs_next;
-  reg  [15:0] mvd_reg        [0:3];
-  reg  [15:0] mvd_next       [0:3];
+  reg  [63:0] mvd_reg;
   reg  [ 1:0] mvp_reg;
   reg  [ 1:0] mvp_next;
   reg         byp_unary_reg;
@@ -105,6 +104,17 @@ module nel_ctu_pu (
   reg  [63:0] word0_reg      [0:3];
   reg  [63:0] word1_reg      [0:3];
   reg  [ 3:0] long_reg;
+
+  // Writes of the previous edge, which reach storage one cycle late
+  reg         late_mvd_reg;
+  reg         late_clear_reg;
+  reg  [ 1:0] late_slot_reg;
+  reg         late_sign_reg;
+  reg  [15:0] late_abs_reg;
+  reg         late_word_reg;
+  reg  [ 1:0] late_idx_reg;
+  reg  [63:0] late_word0_reg;
+  reg  [63:0] mvd_next;
 
   // Bypass groups: merge_idx and ref_idx tails, abs_mvd_minus2 prefix and suffix, mvd_sign_flag
   wire [ 2:0] byp_ones;
@@ -354,7 +364,6 @@ module nel_ctu_pu (
   wire    [15:0] eg_abs = 16'd2 + {eg_base, 1'b0} + byp_val_fl;
   wire           sign_bit = byp_take[0];
   wire           abs_over = (abs_reg > 16'd32768) || ((abs_reg == 16'd32768) && !sign_bit);
-  wire    [15:0] mvd_value = sign_bit ? 16'd0 - abs_reg : abs_reg;
   wire    [ 1:0] mvd_slot = {list_reg, comp_reg};
 
   // State update at the edge where the operation in S2 fires
@@ -362,7 +371,6 @@ module nel_ctu_pu (
   wire           sel_exit = sel ? d_exit[1] : d_exit[0];
   integer        i;
   reg     [63:0] word0;
-  reg     [63:0] word1;
   reg     [ 2:0] midx_end;
   always @(*) begin
     phase_next     = phase_reg;
@@ -383,9 +391,6 @@ module nel_ctu_pu (
     byp_unary_next = byp_unary_reg;
     byp_rem_next   = byp_rem_reg;
     byp_val_next   = byp_val_reg;
-    for (i = 0; i < 4; i = i + 1) begin
-      mvd_next[i] = mvd_reg[i];
-    end
 
     if (fire) begin
       phase_next = sel ? d_phase[1] : d_phase[0];
@@ -430,7 +435,6 @@ module nel_ctu_pu (
             abs_next = eg_abs;
           end
         end
-        PP_SIGN:  mvd_next[mvd_slot] = mvd_value;
         PP_MVP:   mvp_next[list_reg] = sel;
         default:  ;
       endcase
@@ -473,7 +477,9 @@ module nel_ctu_pu (
       end
     end
 
-    // Build the record of the unit that ends at this edge, before a next unit is entered
+    // Build the record of the unit that ends at this edge, before a next unit is entered. A unit
+    // ends only at merge_flag, merge_idx or mvp_lX_flag, so inter_pred_idc and ref_idx_lX are
+    // final in their registers and only the other fields take the bin.
     midx_end     = midx_next;
     word0        = 64'd0;
     word0[7:0]   = `NEL_REC_PU;
@@ -481,12 +487,11 @@ module nel_ctu_pu (
     word0[21:20] = idx_reg;
     word0[22]    = merge_next;
     word0[25:23] = midx_next;
-    word0[27:26] = ipi_next;
-    word0[31:28] = ref0_next;
-    word0[35:32] = ref1_next;
+    word0[27:26] = ipi_reg;
+    word0[31:28] = ref0_reg;
+    word0[35:32] = ref1_reg;
     word0[36]    = mvp_next[0];
     word0[37]    = mvp_next[1];
-    word1        = {mvd_next[3], mvd_next[2], mvd_next[1], mvd_next[0]};
 
     // Enter a prediction unit, at merge_idx for a skipped coding unit
     if (enter) begin
@@ -502,9 +507,6 @@ module nel_ctu_pu (
       gt0_next   = 2'b00;
       gt1_next   = 2'b00;
       mvp_next   = 2'b00;
-      for (i = 0; i < 4; i = i + 1) begin
-        mvd_next[i] = 16'd0;
-      end
     end
     if (abort) begin
       phase_next = PP_MERGE;
@@ -532,7 +534,6 @@ module nel_ctu_pu (
       byp_unary_reg <= 1'b0;
       byp_rem_reg   <= 6'd0;
       byp_val_reg   <= 16'd0;
-      long_reg      <= 4'd0;
     end else begin
       phase_reg     <= phase_next;
       idx_reg       <= idx_next;
@@ -552,32 +553,71 @@ module nel_ctu_pu (
       byp_unary_reg <= byp_unary_next;
       byp_rem_reg   <= byp_rem_next;
       byp_val_reg   <= byp_val_next;
-      if (fire && sel_exit) begin
-        long_reg[idx_reg] <= !word0[22];
+    end
+  end
+
+  // Capture the mvd sign and the record of an ending unit at the edge of their bin. Only these
+  // registers take the bin in its cycle, and the mvd and record storage take it one cycle later.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_mvd_reg   <= 1'b0;
+      late_clear_reg <= 1'b0;
+      late_word_reg  <= 1'b0;
+    end else begin
+      late_mvd_reg   <= fire && (phase_reg == PP_SIGN);
+      late_clear_reg <= enter;
+      late_word_reg  <= fire && sel_exit;
+    end
+  end
+  always @(posedge clk) begin
+    late_slot_reg  <= mvd_slot;
+    late_sign_reg  <= sign_bit;
+    late_abs_reg   <= abs_reg;
+    late_idx_reg   <= idx_reg;
+    late_word0_reg <= word0;
+  end
+
+  // Motion vector differences with the late write applied, cleared when a unit is entered
+  always @(*) begin
+    for (i = 0; i < 4; i = i + 1) begin
+      mvd_next[i*16+:16] = mvd_reg[i*16+:16];
+      if (late_clear_reg) begin
+        mvd_next[i*16+:16] = 16'd0;
+      end else if (late_mvd_reg && (late_slot_reg == i[1:0])) begin
+        mvd_next[i*16+:16] = late_sign_reg ? 16'd0 - late_abs_reg : late_abs_reg;
       end
     end
   end
 
   // Record words and motion vector differences
   always @(posedge clk) begin
-    for (i = 0; i < 4; i = i + 1) begin
-      mvd_reg[i] <= mvd_next[i];
+    mvd_reg <= mvd_next;
+    if (late_word_reg) begin
+      word0_reg[late_idx_reg] <= late_word0_reg;
+      word1_reg[late_idx_reg] <= mvd_reg;
     end
-    if (fire && sel_exit) begin
-      word0_reg[idx_reg] <= word0;
-      word1_reg[idx_reg] <= word1;
+  end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      long_reg <= 4'd0;
+    end else if (late_word_reg) begin
+      long_reg[late_idx_reg] <= !late_word0_reg[22];
     end
   end
 
+  // Take the record of the unit that ended at the previous edge until it is written. Its mvd
+  // are in mvd_reg for that one cycle, because the clear of a unit entered at the same edge lands
+  // one cycle late as well.
   genvar g;
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_rec
-      assign rec_word0[g*64+:64] = word0_reg[g];
-      assign rec_word1[g*64+:64] = word1_reg[g];
+      wire late_hit = late_word_reg && (late_idx_reg == g);
+      assign rec_word0[g*64+:64] = late_hit ? late_word0_reg : word0_reg[g];
+      assign rec_word1[g*64+:64] = late_hit ? mvd_reg : word1_reg[g];
+      assign rec_long[g]         = late_hit ? !late_word0_reg[22] : long_reg[g];
     end
   endgenerate
 
-  assign rec_long = long_reg;
   assign end_word0 = word0;
   assign merge_idx_now = midx_end;
   assign mvd_bad = fire && (((phase_reg == PP_EGP) && byp_done && (byp_val_un[3:0] == EG_PREFIX_MAX)) ||
