@@ -77,11 +77,8 @@ module nel_ctu_intra (
   reg [3:0] prev_reg;
   reg [3:0] prev_next;
   reg [7:0] mpm_reg;
-  reg [7:0] mpm_next;
   reg [19:0] rem_reg;
-  reg [19:0] rem_next;
   reg [11:0] chroma_reg;
-  reg [11:0] chroma_next;
   reg [2:0] chroma_ready_reg;
   reg [2:0] chroma_ready_next;
   reg [1:0] pu_reg;
@@ -102,6 +99,21 @@ module nel_ctu_intra (
   reg [47:0] pcm_acc_next;
   reg pending_reg;
   reg pending_next;
+
+  // Mode syntax of the previous edge, which reaches storage one cycle late
+  reg late_mpm_reg;
+  reg late_rem_reg;
+  reg late_chroma_reg;
+  reg late_clear_reg;
+  reg [1:0] late_pu_reg;
+  reg [4:0] late_value_reg;
+  reg [7:0] mpm_view;
+  reg [19:0] rem_view;
+  reg [11:0] chroma_view;
+  reg late_mpm;
+  reg late_rem;
+  reg late_chroma;
+  reg [4:0] late_value;
 
   wire [2:0] cu_npu = cu_nxn ? 3'd4 : 3'd1;
   wire pu_last = {1'b0, pu_reg} + 3'd1 == cu_npu;
@@ -128,10 +140,10 @@ module nel_ctu_intra (
       .left_avail   (left_avail),
       .pu_ready     (pu_ready_reg),
       .prev_flags   (prev_reg),
-      .mpm_idx      (mpm_reg),
-      .rem_mode     (rem_reg),
+      .mpm_idx      (mpm_view),
+      .rem_mode     (rem_view),
       .chroma_ready (chroma_ready_reg),
-      .chroma_mode  (chroma_reg),
+      .chroma_mode  (chroma_view),
       .mode_y       (mode_y),
       .mode_c       (mode_c),
       .done         (ipm_done)
@@ -304,14 +316,14 @@ module nel_ctu_intra (
 
     word_cu1            = 64'd0;
     word_cu1[5:0]       = mode_c[5:0];
-    word_cu1[8:6]       = chroma_reg[2:0];
+    word_cu1[8:6]       = chroma_view[2:0];
     word_cu1[12:9]      = prev_reg;
-    word_cu1[20:13]     = mpm_reg;
-    word_cu1[40:21]     = rem_reg;
+    word_cu1[20:13]     = mpm_view;
+    word_cu1[40:21]     = rem_view;
 
     word_cu2            = 64'd0;
     word_cu2[17:0]      = mode_c[23:6];
-    word_cu2[26:18]     = chroma_reg[11:3];
+    word_cu2[26:18]     = chroma_view[11:3];
 
     word_pcm_hdr        = 64'd0;
     word_pcm_hdr[7:0]   = `NEL_REC_PCM;
@@ -327,9 +339,6 @@ module nel_ctu_intra (
     phase_next        = phase_reg;
     cu_pcm_next       = cu_pcm_reg;
     prev_next         = prev_reg;
-    mpm_next          = mpm_reg;
-    rem_next          = rem_reg;
-    chroma_next       = chroma_reg;
     chroma_ready_next = chroma_ready_reg;
     pu_next           = pu_reg;
     pu_ready_next     = pu_ready_reg;
@@ -344,6 +353,10 @@ module nel_ctu_intra (
     pending_next      = pending_reg && !cu_push;
     push_n            = 3'd0;
     push_data         = 130'd0;
+    late_mpm          = 1'b0;
+    late_rem          = 1'b0;
+    late_chroma       = 1'b0;
+    late_value        = byp_val_fl[4:0];
 
     if (fire) begin
       phase_next = sel ? d_phase[1] : d_phase[0];
@@ -388,9 +401,10 @@ module nel_ctu_intra (
           byp_val_next = (phase_reg == IP_MPM) ? byp_val_un : byp_val_fl;
           if (byp_done) begin
             if (phase_reg == IP_MPM) begin
-              mpm_next[pu_reg*2+:2] = byp_val_un[1:0];
+              late_mpm   = 1'b1;
+              late_value = {3'd0, byp_val_un[1:0]};
             end else begin
-              rem_next[pu_reg*5+:5] = byp_val_fl[4:0];
+              late_rem = 1'b1;
             end
             pu_ready_next = {1'b0, pu_reg} + 3'd1;
             pu_next       = pu_reg + 2'd1;
@@ -398,18 +412,19 @@ module nel_ctu_intra (
         end
         IP_CHR0: begin
           if (!sel) begin
-            chroma_next[pu_reg*3+:3] = 3'd4;
-            chroma_ready_next        = {1'b0, pu_reg} + 3'd1;
-            pu_next                  = pu_reg + 2'd1;
+            late_chroma       = 1'b1;
+            late_value        = 5'd4;
+            chroma_ready_next = {1'b0, pu_reg} + 3'd1;
+            pu_next           = pu_reg + 2'd1;
           end
         end
         IP_CHR1: begin
           byp_rem_next = byp_rem_reg - {3'd0, byp_used};
           byp_val_next = byp_val_fl;
           if (byp_done) begin
-            chroma_next[pu_reg*3+:3] = byp_val_fl[2:0];
-            chroma_ready_next        = {1'b0, pu_reg} + 3'd1;
-            pu_next                  = pu_reg + 2'd1;
+            late_chroma       = 1'b1;
+            chroma_ready_next = {1'b0, pu_reg} + 3'd1;
+            pu_next           = pu_reg + 2'd1;
           end
         end
         default: ;
@@ -443,9 +458,6 @@ module nel_ctu_intra (
       phase_next        = enter_pcm ? IP_PCMF : IP_PREV;
       cu_pcm_next       = 1'b0;
       prev_next         = 4'd0;
-      mpm_next          = 8'd0;
-      rem_next          = 20'd0;
-      chroma_next       = 12'd0;
       chroma_ready_next = 3'd0;
       pu_next           = 2'd0;
       pu_ready_next     = 3'd0;
@@ -462,9 +474,6 @@ module nel_ctu_intra (
       phase_reg        <= IP_PCMF;
       cu_pcm_reg       <= 1'b0;
       prev_reg         <= 4'd0;
-      mpm_reg          <= 8'd0;
-      rem_reg          <= 20'd0;
-      chroma_reg       <= 12'd0;
       chroma_ready_reg <= 3'd0;
       pu_reg           <= 2'd0;
       pu_ready_reg     <= 3'd0;
@@ -479,9 +488,6 @@ module nel_ctu_intra (
       phase_reg        <= phase_next;
       cu_pcm_reg       <= cu_pcm_next;
       prev_reg         <= prev_next;
-      mpm_reg          <= mpm_next;
-      rem_reg          <= rem_next;
-      chroma_reg       <= chroma_next;
       chroma_ready_reg <= chroma_ready_next;
       pu_reg           <= pu_next;
       pu_ready_reg     <= pu_ready_next;
@@ -498,6 +504,58 @@ module nel_ctu_intra (
   // Write the coding unit record once its modes are derived, ahead of any transform unit record
   wire [2:0] cu_words = chroma_split ? 3'd3 : 3'd2;
   assign cu_pending = pending_reg;
+  // Capture the mode syntax at the edge of its last bin. Only these registers take the bin in
+  // its cycle, and the mode storage takes it one cycle later.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_mpm_reg    <= 1'b0;
+      late_rem_reg    <= 1'b0;
+      late_chroma_reg <= 1'b0;
+      late_clear_reg  <= 1'b0;
+    end else begin
+      late_mpm_reg    <= late_mpm;
+      late_rem_reg    <= late_rem;
+      late_chroma_reg <= late_chroma;
+      late_clear_reg  <= enter;
+    end
+  end
+  always @(posedge clk) begin
+    late_pu_reg    <= pu_reg;
+    late_value_reg <= late_value;
+  end
+
+  // Apply the late write to the mode derivation and the CU record, cleared at a CU start
+  always @(*) begin
+    mpm_view    = mpm_reg;
+    rem_view    = rem_reg;
+    chroma_view = chroma_reg;
+    if (late_mpm_reg) begin
+      mpm_view[late_pu_reg*2+:2] = late_value_reg[1:0];
+    end
+    if (late_rem_reg) begin
+      rem_view[late_pu_reg*5+:5] = late_value_reg;
+    end
+    if (late_chroma_reg) begin
+      chroma_view[late_pu_reg*3+:3] = late_value_reg[2:0];
+    end
+    if (late_clear_reg) begin
+      mpm_view    = 8'd0;
+      rem_view    = 20'd0;
+      chroma_view = 12'd0;
+    end
+  end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mpm_reg    <= 8'd0;
+      rem_reg    <= 20'd0;
+      chroma_reg <= 12'd0;
+    end else begin
+      mpm_reg    <= mpm_view;
+      rem_reg    <= rem_view;
+      chroma_reg <= chroma_view;
+    end
+  end
+
   assign cu_push = pending_reg && ipm_done && (rec_count <= (chroma_split ? 4'd5 : 4'd6));
   assign cu_push_n = cu_push ? cu_words : 3'd0;
   assign cu_push_data = {{1'b1, word_cu2}, {!chroma_split, word_cu1}, {1'b0, word_cu0}};
