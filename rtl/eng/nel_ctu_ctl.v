@@ -231,6 +231,47 @@ module nel_ctu_ctl (
   wire [63:0] pu_w1 = pu_word1[rec_idx_reg*64+:64];
   wire pu_w1_on = pu_long[rec_idx_reg];
 
+  // Choose the record words by the phase and the pending pushes alone, because the queue
+  // registers them at every edge and the bin only sets how many are taken
+  always @(*) begin
+    push_data = {4 * 65{1'b0}};
+    if (cu_push) begin
+      push_data[194:0] = cu_push_data;
+    end else if (phase_reg == PH_INTRA) begin
+      push_data[129:0] = in_push_data;
+    end else if (phase_reg == PH_TT) begin
+      push_data[64:0] = tt_push_word;
+    end
+    if (rec_pend_reg) begin
+      push_data = ctu_rec_words;
+    end
+    if (!cu_push) begin
+      case (phase_reg)
+        PH_CTUREC: push_data = ctu_rec_words;
+        PH_SKIP, PH_SKIPEND: push_data[0*65+:65] = {1'b1, word_skip};
+        PH_PU: begin
+          if (pu_skip_reg) begin
+            push_data[0*65+:65] = {1'b1, word_skip};
+          end else begin
+            push_data[0*65+:65] = {1'b1, word_inter};
+            push_data[1*65+:65] = {1'b1, pu_end_word0};
+          end
+        end
+        PH_RQT: begin
+          push_data[0*65+:65] = {1'b1, word_inter};
+          push_data[1*65+:65] = {!pu_w1_on, pu_w0};
+          push_data[2*65+:65] = {1'b1, pu_w1};
+        end
+        PH_PUREC: begin
+          push_data[0*65+:65] = {!pu_w1_on, pu_w0};
+          push_data[1*65+:65] = {1'b1, pu_w1};
+        end
+        PH_EOS, PH_SUBSET: push_data[0*65+:65] = {1'b1, word_end};
+        default: ;
+      endcase
+    end
+  end
+
   // State update at the edge where the operation in S2 fires
   always @(*) begin
     phase_next      = phase_reg;
@@ -269,24 +310,19 @@ module nel_ctu_ctl (
     tt_enter        = 1'b0;
     qg_reset        = 1'b0;
     push_n          = 3'd0;
-    push_data       = {4 * 65{1'b0}};
 
     // Records of the active sub-FSM
     if (cu_push) begin
-      push_n           = cu_push_n;
-      push_data[194:0] = cu_push_data;
+      push_n = cu_push_n;
     end else if (phase_reg == PH_INTRA) begin
-      push_n           = in_push_n;
-      push_data[129:0] = in_push_data;
+      push_n = in_push_n;
     end else if (phase_reg == PH_TT) begin
-      push_n          = tt_push_n;
-      push_data[64:0] = tt_push_word;
+      push_n = tt_push_n;
     end
 
     // Push the CTU record under the root split_cu_flag, which pushes nothing itself
     if (rec_pend_reg) begin
-      push_n    = 3'd1 + {1'b0, sao_nwords};
-      push_data = ctu_rec_words;
+      push_n = 3'd1 + {1'b0, sao_nwords};
     end
 
     if (step) begin
@@ -296,8 +332,8 @@ module nel_ctu_ctl (
         phase_next = sel ? cand1_phase : cand0_phase;
         stall_next = sel_stall;
 
-        // Values decoded by the operation in S2. Record words are chosen by the phase alone and
-        // the bin only sets the count, because the queue registers the words at this edge.
+        // Values decoded by the operation in S2. The bin sets only how many record words are
+        // pushed.
         case (phase_reg)
           PH_CTU_START: lb_read = 1'b1;
           PH_CTU_LB: begin
@@ -308,9 +344,6 @@ module nel_ctu_ctl (
             sub_start_next = 1'b0;
           end
           PH_CTUREC: begin
-            if (!cu_push) begin
-              push_data = ctu_rec_words;
-            end
             if (phase_next != PH_CTUREC) begin
               push_n = 3'd1 + {1'b0, sao_nwords};
             end
@@ -340,17 +373,11 @@ module nel_ctu_ctl (
             skip_write    = 1'b1;
             inter_fill    = sel;
             cu_intra_next = 1'b0;
-            if (!cu_push) begin
-              push_data[0*65+:65] = {1'b1, word_skip};
-            end
             if (sel && (max_merge_reg == 3'd1) && (phase_next != PH_SKIPEND)) begin
               push_n = 3'd1;
             end
           end
-          PH_SKIPEND: begin
-            push_n              = 3'd1;
-            push_data[0*65+:65] = {1'b1, word_skip};
-          end
+          PH_SKIPEND:   push_n = 3'd1;
           PH_PRED: begin
             cu_intra_next = sel;
             inter_fill    = !sel;
@@ -372,36 +399,23 @@ module nel_ctu_ctl (
             if (mvd_bad) begin
               phase_next = PH_HALT;
             end else if (pu_skip_reg) begin
-              push_data[0*65+:65] = {1'b1, word_skip};
               if (sel ? pu_c1_exit : pu_c0_exit) begin
                 push_n = 3'd1;
               end
-            end else begin
-              push_data[0*65+:65] = {1'b1, word_inter};
-              push_data[1*65+:65] = {1'b1, pu_end_word0};
-              if (phase_next == PH_TT) begin
-                push_n = 3'd2;
-              end
+            end else if (phase_next == PH_TT) begin
+              push_n = 3'd2;
             end
           end
           PH_RQT: begin
-            cu_rqt_next         = sel;
-            push_n              = 3'd2 + {2'd0, pu_w1_on};
-            push_data[0*65+:65] = {1'b1, word_inter};
-            push_data[1*65+:65] = {!pu_w1_on, pu_w0};
-            push_data[2*65+:65] = {1'b1, pu_w1};
+            cu_rqt_next = sel;
+            push_n      = 3'd2 + {2'd0, pu_w1_on};
           end
           PH_PUREC: begin
-            rec_idx_next        = rec_idx_reg + 2'd1;
-            push_n              = 3'd1 + {2'd0, pu_w1_on};
-            push_data[0*65+:65] = {!pu_w1_on, pu_w0};
-            push_data[1*65+:65] = {1'b1, pu_w1};
+            rec_idx_next = rec_idx_reg + 2'd1;
+            push_n       = 3'd1 + {2'd0, pu_w1_on};
           end
           PH_EOS: begin
             lb_write = 1'b1;
-            if (!cu_push) begin
-              push_data[0*65+:65] = {1'b1, word_end};
-            end
             if (sel || !(last_in_pic || reaches_limit || subset_after)) begin
               push_n = 3'd1;
             end
@@ -410,9 +424,6 @@ module nel_ctu_ctl (
             end
           end
           PH_SUBSET: begin
-            if (!cu_push) begin
-              push_data[0*65+:65] = {1'b1, word_end};
-            end
             if (sel) begin
               push_n         = 3'd1;
               walk_advance   = 1'b1;
