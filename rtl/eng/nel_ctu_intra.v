@@ -96,7 +96,7 @@ module nel_ctu_intra (
   reg [10:0] pcm_idx_reg;
   reg [10:0] pcm_idx_next;
   reg [47:0] pcm_acc_reg;
-  reg [47:0] pcm_acc_next;
+  reg [47:0] pcm_acc_view;
   reg pending_reg;
   reg pending_next;
 
@@ -105,6 +105,8 @@ module nel_ctu_intra (
   reg late_rem_reg;
   reg late_chroma_reg;
   reg late_clear_reg;
+  reg late_raw_reg;
+  reg [15:0] late_sample_reg;
   reg [1:0] late_pu_reg;
   reg [4:0] late_value_reg;
   reg [7:0] mpm_view;
@@ -333,6 +335,24 @@ module nel_ctu_intra (
     word_pcm_hdr[37:33] = 5'd16;
   end
 
+  // Choose the pushed words by the phase and the sample count alone, because the queue registers
+  // them at every edge and the bin only sets how many are taken
+  always @(*) begin
+    push_data = 130'd0;
+    case (phase_reg)
+      IP_PCMF: push_data[0*65+:65] = {1'b1, word_pcm_cu};
+      IP_PCM_RAW: begin
+        if (pcm_idx_reg[3:2] == 2'd0) begin
+          push_data[0*65+:65] = {1'b0, word_pcm_hdr};
+          push_data[1*65+:65] = {1'b0, s2_raw, pcm_acc_view};
+        end else begin
+          push_data[0*65+:65] = {pcm_idx_reg[3:2] == 2'd3, s2_raw, pcm_acc_view};
+        end
+      end
+      default: ;
+    endcase
+  end
+
   // State update at the edge where the operation in S2 fires
   wire fire = step && active && !stall;
   always @(*) begin
@@ -347,12 +367,10 @@ module nel_ctu_intra (
     byp_val_next      = byp_val_reg;
     pcm_cidx_next     = pcm_cidx_reg;
     pcm_idx_next      = pcm_idx_reg;
-    pcm_acc_next      = pcm_acc_reg;
     ipm_start         = 1'b0;
     ipm_dc_fill       = dc_fill;
     pending_next      = pending_reg && !cu_push;
     push_n            = 3'd0;
-    push_data         = 130'd0;
     late_mpm          = 1'b0;
     late_rem          = 1'b0;
     late_chroma       = 1'b0;
@@ -362,7 +380,6 @@ module nel_ctu_intra (
       phase_next = sel ? d_phase[1] : d_phase[0];
       case (phase_reg)
         IP_PCMF: begin
-          push_data[0*65+:65] = {1'b1, word_pcm_cu};
           if (sel) begin
             cu_pcm_next   = 1'b1;
             ipm_dc_fill   = 1'b1;
@@ -372,16 +389,8 @@ module nel_ctu_intra (
           end
         end
         IP_PCM_RAW: begin
-          pcm_acc_next = {s2_raw, pcm_acc_reg[47:16]};
           if (pcm_idx_reg[1:0] == 2'd3) begin
-            if (pcm_idx_reg[3:2] == 2'd0) begin
-              push_n              = 3'd2;
-              push_data[0*65+:65] = {1'b0, word_pcm_hdr};
-              push_data[1*65+:65] = {1'b0, s2_raw, pcm_acc_reg};
-            end else begin
-              push_n              = 3'd1;
-              push_data[0*65+:65] = {pcm_idx_reg[3:2] == 2'd3, s2_raw, pcm_acc_reg};
-            end
+            push_n = (pcm_idx_reg[3:2] == 2'd0) ? 3'd2 : 3'd1;
           end
           pcm_idx_next = pcm_idx_reg + 11'd1;
           if (pcm_last) begin
@@ -482,7 +491,6 @@ module nel_ctu_intra (
       byp_val_reg      <= 6'd0;
       pcm_cidx_reg     <= 2'd0;
       pcm_idx_reg      <= 11'd0;
-      pcm_acc_reg      <= 48'd0;
       pending_reg      <= 1'b0;
     end else begin
       phase_reg        <= phase_next;
@@ -496,7 +504,6 @@ module nel_ctu_intra (
       byp_val_reg      <= byp_val_next;
       pcm_cidx_reg     <= pcm_cidx_next;
       pcm_idx_reg      <= pcm_idx_next;
-      pcm_acc_reg      <= pcm_acc_next;
       pending_reg      <= pending_next;
     end
   end
@@ -512,16 +519,19 @@ module nel_ctu_intra (
       late_rem_reg    <= 1'b0;
       late_chroma_reg <= 1'b0;
       late_clear_reg  <= 1'b0;
+      late_raw_reg    <= 1'b0;
     end else begin
       late_mpm_reg    <= late_mpm;
       late_rem_reg    <= late_rem;
       late_chroma_reg <= late_chroma;
       late_clear_reg  <= enter;
+      late_raw_reg    <= fire && (phase_reg == IP_PCM_RAW);
     end
   end
   always @(posedge clk) begin
-    late_pu_reg    <= pu_reg;
-    late_value_reg <= late_value;
+    late_pu_reg     <= pu_reg;
+    late_value_reg  <= late_value;
+    late_sample_reg <= s2_raw;
   end
 
   // Apply the late write to the mode derivation and the CU record, cleared at a CU start
@@ -544,6 +554,18 @@ module nel_ctu_intra (
       chroma_view = 12'd0;
     end
   end
+  // Shift the PCM sample of the previous edge into the accumulator, which the sample words of
+  // this cycle read through the same shift
+  always @(*) begin
+    pcm_acc_view = pcm_acc_reg;
+    if (late_raw_reg) begin
+      pcm_acc_view = {late_sample_reg, pcm_acc_reg[47:16]};
+    end
+  end
+  always @(posedge clk) begin
+    pcm_acc_reg <= pcm_acc_view;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       mpm_reg    <= 8'd0;
