@@ -57,7 +57,7 @@ module nel_ctu_chk (
     input logic [259:0] push_data,
     input logic [  2:0] rec_wr_ptr,
     input logic [  2:0] rec_rd_ptr,
-    input logic         sao_late,
+    input logic [  6:0] sao_late,
     input logic [ 63:0] sao_word0,
     input logic [191:0] sao_words,
     input logic         pu_late,
@@ -65,12 +65,19 @@ module nel_ctu_chk (
     input logic [255:0] pu_word0,
     input logic [255:0] pu_word1,
     input logic [  3:0] pu_long,
-    input logic         mode_late,
+    input logic [  3:0] mode_late,
     input logic [ 39:0] mode_reg,
-    input logic [ 39:0] mode_read
+    input logic [ 39:0] mode_read,
+    input logic         intra_fire,
+    input logic [  3:0] intra_phase,
+    input logic [  3:0] pcm_idx,
+    input logic [ 15:0] pcm_sample,
+    input logic [129:0] in_push_data
 );
 
   localparam logic [4:0] PH_IDLE = 5'd0;
+  localparam logic [4:0] PH_TT = 5'd13;
+  localparam logic [3:0] IP_PCM_RAW = 4'd1;
 
   // Candidate selected into S2 by this edge
   logic [3:0] sel_op;
@@ -97,17 +104,19 @@ module nel_ctu_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cu_push |->
                    ((push_n == cu_push_n) && ((push_n == 3'd2) || (push_n == 3'd3))));
 
+  // The coding unit record is pushed only in the transform tree, so it never meets the words
+  // that the other phases choose
+  a_cu_push_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) cu_push |-> (phase_reg == PH_TT));
+
   // Neighbor flags and depths written one cycle late read the same before and after they land
   a_nbr_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (nbr_pending && !leaf_write && !skip_write && !lb_latch) |=>
-                   $stable(
-      {above_depth, left_depth, above_skip, left_skip}
-  ));
+                   $stable({above_depth, left_depth, above_skip, left_skip}));
 
-  // Every word leaves the queue as it was pushed, whether it comes from the staged words or
-  // from storage. The shadow takes the words at the push edge, as storage without the late
-  // write would.
+  // Every word leaves the queue as it was pushed, whether it comes from the staged words or from
+  // storage. The shadow takes the words at the push edge, as storage without the late write would.
   logic [64:0] rec_shadow[8];
   always_ff @(posedge clk) begin
     for (int w = 0; w < 4; w++) begin
@@ -123,47 +132,60 @@ module nel_ctu_chk (
 
   a_rec_stage_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (rec_stage_hit && !ctu_rec_valid && !abort) |=> $stable(
-      rec_head
-  ));
+                   (rec_stage_hit && !ctu_rec_valid && !abort) |=> $stable(rec_head));
 
-  // SAO, PU and mode storage written one cycle late reads the same before and after the write
-  // lands
+  // Late SAO, PU and mode writes read the same before and after they land
   a_sao_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (sao_late && !abort) |=> (sao_late || $stable(
-      {sao_word0, sao_words}
-  )));
+                   ((sao_late != 7'd0) && !abort) |=>
+                   ((sao_late != 7'd0) || $stable({sao_word0, sao_words})));
+
+  logic [128:0] pu_slot;
+  logic [128:0] pu_slot_last;
+  logic [  1:0] pu_idx_last;
+  assign pu_slot = {pu_long[pu_idx_last], pu_word1[pu_idx_last*64+:64],
+                    pu_word0[pu_idx_last*64+:64]};
+  always_ff @(posedge clk) begin
+    pu_idx_last  <= pu_late_idx;
+    pu_slot_last <= {pu_long[pu_late_idx], pu_word1[pu_late_idx*64+:64],
+                     pu_word0[pu_late_idx*64+:64]};
+  end
 
   a_pu_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) (pu_late && !abort) |=> ((pu_word0[$past(
-      pu_late_idx
-  )*64+:64] == $past(
-      pu_word0[pu_late_idx*64+:64]
-  )) && (pu_word1[$past(
-      pu_late_idx
-  )*64+:64] == $past(
-      pu_word1[pu_late_idx*64+:64]
-  )) && (pu_long[$past(
-      pu_late_idx
-  )] == $past(
-      pu_long[pu_late_idx]
-  ))));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (pu_late && !abort) |=> (pu_slot == pu_slot_last));
+
+  logic [39:0] mode_read_last;
+  always_ff @(posedge clk) mode_read_last <= mode_read;
 
   a_mode_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_late |=> (mode_reg == $past(
-      mode_read
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (mode_late != 4'd0) |=> (mode_reg == mode_read_last));
+
+  // A PCM sample word carries the three samples before it, as shifted in at their own edges
+  logic        pcm_fire;
+  logic [47:0] pcm_shadow;
+  logic [47:0] pcm_word;
+  assign pcm_fire = intra_fire && (intra_phase == IP_PCM_RAW);
+  assign pcm_word = (pcm_idx[3:2] == 2'd0) ? in_push_data[65+:48] : in_push_data[0+:48];
+  always_ff @(posedge clk) begin
+    if (pcm_fire) begin
+      pcm_shadow <= {pcm_sample, pcm_shadow[47:16]};
+    end
+  end
+
+  a_pcm_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (pcm_fire && (pcm_idx[1:0] == 2'd3)) |-> (pcm_word == pcm_shadow));
 
   a_rec_head_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ((rec_count != 4'd0) && !ctu_rec_valid && !abort) |=> $stable(
-      rec_head
-  ));
+                   ((rec_count != 4'd0) && !ctu_rec_valid && !abort) |=> $stable(rec_head));
 
   // The late mode fill of an inter or PCM unit never meets a mode derivation
   a_ipm_fill_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_fill |-> !(mode_fire || chroma_fire));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mode_fill |-> !(mode_fire || chroma_fire));
 
   a_lb_no_read_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(lb_read && lb_write));
@@ -217,11 +239,9 @@ module nel_ctu_chk (
 
   // The fields of the next block are loaded two cycles after a handoff
   a_tb_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) (owner_res && !tb_valid && !$past(
-      tb_valid
-  ) && !$past(
-      tb_valid, 2
-  )) |-> ($stable(
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   (owner_res && !tb_valid && !$past(tb_valid) && !$past(tb_valid, 2)) |->
+                   ($stable(
       tb_log2
   ) && $stable(
       tb_cidx
@@ -273,9 +293,7 @@ module nel_ctu_chk (
 
   a_record_start_room :
   assert property (@(posedge clk) disable iff (!rst_n) (ctu_rec_valid && !in_record && rec_afull)
-                   |-> (tu_hand_start && $past(
-      !rec_afull
-  )));
+                   |-> (tu_hand_start && $past(!rec_afull)));
 
   a_record_length :
   assert property (@(posedge clk) disable iff (!rst_n) (ctu_rec_valid && !in_record) |->
@@ -299,73 +317,77 @@ module nel_ctu_chk (
 endmodule
 
 bind nel_ctu nel_ctu_chk u_nel_ctu_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .abort(abort),
-    .pic_size_ctb(pic_size_ctb),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .abort        (abort),
+    .pic_size_ctb (pic_size_ctb),
     .tiles_enabled(tiles_enabled),
-    .seg_start(seg_start),
-    .seg_addr_rs(seg_addr_rs),
-    .ctu_done(ctu_done),
-    .ctu_addr_rs(ctu_addr_rs),
-    .cur_ctu_rs(cur_ctu_rs),
-    .seg_end(seg_end),
-    .seg_err(seg_err),
-    .owner_res(owner_res),
-    .s2_op(s2_op),
-    .s2_fire(s2_fire),
-    .s2_byp_n(s2_byp_n),
-    .ctu_byp_used(ctu_byp_used),
-    .ctu_c0_op(ctu_c0_op),
-    .ctu_c0_ctx(ctu_c0_ctx),
-    .ctu_c1_op(ctu_c1_op),
-    .ctu_c1_ctx(ctu_c1_ctx),
-    .sel(sel),
-    .tb_valid(tb_valid),
-    .tb_log2(tb_log2),
-    .tb_cidx(tb_cidx),
-    .tb_lower(tb_lower),
-    .tb_scan(tb_scan),
-    .tb_done(tb_done),
+    .seg_start    (seg_start),
+    .seg_addr_rs  (seg_addr_rs),
+    .ctu_done     (ctu_done),
+    .ctu_addr_rs  (ctu_addr_rs),
+    .cur_ctu_rs   (cur_ctu_rs),
+    .seg_end      (seg_end),
+    .seg_err      (seg_err),
+    .owner_res    (owner_res),
+    .s2_op        (s2_op),
+    .s2_fire      (s2_fire),
+    .s2_byp_n     (s2_byp_n),
+    .ctu_byp_used (ctu_byp_used),
+    .ctu_c0_op    (ctu_c0_op),
+    .ctu_c0_ctx   (ctu_c0_ctx),
+    .ctu_c1_op    (ctu_c1_op),
+    .ctu_c1_ctx   (ctu_c1_ctx),
+    .sel          (sel),
+    .tb_valid     (tb_valid),
+    .tb_log2      (tb_log2),
+    .tb_cidx      (tb_cidx),
+    .tb_lower     (tb_lower),
+    .tb_scan      (tb_scan),
+    .tb_done      (tb_done),
     .ctu_rec_valid(ctu_rec_valid),
-    .ctu_rec_data(ctu_rec_data),
-    .ctu_rec_last(ctu_rec_last),
-    .rec_afull(rec_afull),
-    .push_n(push_n),
-    .rec_count(rec_count),
-    .leaf_write(leaf_write),
-    .skip_write(skip_write),
-    .cu_push(cu_push),
-    .cu_push_n(cu_push_n),
-    .lb_read(lb_read),
-    .lb_write(lb_write),
-    .phase_reg(phase_reg),
-    .lb_latch(lb_latch),
-    .nbr_pending(u_nbr.write_pending),
-    .above_depth(above_depth),
-    .left_depth(left_depth),
-    .above_skip(above_skip),
-    .left_skip(left_skip),
-    .rec_head(u_rec.head),
+    .ctu_rec_data (ctu_rec_data),
+    .ctu_rec_last (ctu_rec_last),
+    .rec_afull    (rec_afull),
+    .push_n       (push_n),
+    .rec_count    (rec_count),
+    .leaf_write   (leaf_write),
+    .skip_write   (skip_write),
+    .cu_push      (cu_push),
+    .cu_push_n    (cu_push_n),
+    .lb_read      (lb_read),
+    .lb_write     (lb_write),
+    .phase_reg    (phase_reg),
+    .lb_latch     (lb_latch),
+    .nbr_pending  (u_nbr.write_pending),
+    .above_depth  (above_depth),
+    .left_depth   (left_depth),
+    .above_skip   (above_skip),
+    .left_skip    (left_skip),
+    .rec_head     (u_rec.head),
     .rec_stage_hit(u_rec.stage_hit),
-    .mode_fill(u_intra.u_ipm.fill_reg),
-    .mode_fire(u_intra.u_ipm.mode_fire),
-    .chroma_fire(u_intra.u_ipm.chroma_fire),
-    .push_data(push_data),
-    .rec_wr_ptr(u_rec.wr_ptr_reg),
-    .rec_rd_ptr(u_rec.rd_ptr_reg),
-    .sao_late     (u_sao.late_ml_reg || u_sao.late_mu_reg || u_sao.late_abs_reg ||
-                   u_sao.late_sign_reg || u_sao.late_count_reg || u_sao.late_band_reg ||
-                   u_sao.late_eo_reg),
-    .sao_word0(sao_word0),
-    .sao_words(sao_words),
-    .pu_late(u_pu.late_word_reg),
-    .pu_late_idx(u_pu.late_idx_reg),
-    .pu_word0(pu_word0),
-    .pu_word1(pu_word1),
-    .pu_long(pu_long),
-    .mode_late    (u_intra.late_mpm_reg || u_intra.late_rem_reg || u_intra.late_chroma_reg ||
-                   u_intra.late_clear_reg),
-    .mode_reg({u_intra.mpm_reg, u_intra.rem_reg, u_intra.chroma_reg}),
-    .mode_read({u_intra.u_ipm.mpm_idx, u_intra.u_ipm.rem_mode, u_intra.u_ipm.chroma_mode})
+    .mode_fill    (u_intra.u_ipm.fill_reg),
+    .mode_fire    (u_intra.u_ipm.mode_fire),
+    .chroma_fire  (u_intra.u_ipm.chroma_fire),
+    .push_data    (push_data),
+    .rec_wr_ptr   (u_rec.wr_ptr_reg),
+    .rec_rd_ptr   (u_rec.rd_ptr_reg),
+    .sao_late     ({u_sao.late_ml_reg, u_sao.late_mu_reg, u_sao.late_abs_reg, u_sao.late_sign_reg,
+                    u_sao.late_count_reg, u_sao.late_band_reg, u_sao.late_eo_reg}),
+    .sao_word0    (sao_word0),
+    .sao_words    (sao_words),
+    .pu_late      (u_pu.late_word_reg),
+    .pu_late_idx  (u_pu.late_idx_reg),
+    .pu_word0     (pu_word0),
+    .pu_word1     (pu_word1),
+    .pu_long      (pu_long),
+    .mode_late    ({u_intra.late_mpm_reg, u_intra.late_rem_reg, u_intra.late_chroma_reg,
+                    u_intra.late_clear_reg}),
+    .mode_reg     ({u_intra.mpm_reg, u_intra.rem_reg, u_intra.chroma_reg}),
+    .mode_read    ({u_intra.u_ipm.mpm_idx, u_intra.u_ipm.rem_mode, u_intra.u_ipm.chroma_mode}),
+    .intra_fire   (u_intra.fire),
+    .intra_phase  (u_intra.phase_reg),
+    .pcm_idx      (u_intra.pcm_idx_reg[3:0]),
+    .pcm_sample   (s2_raw),
+    .in_push_data (in_push_data)
 );
