@@ -1219,10 +1219,14 @@ The bin in S2 (``s2_bin``, and the bypass bins through ``byp_done`` and
 next candidates or the next state update read take it in its own cycle.
 Wide storage that no candidate reads takes the bin's effect from a register
 one cycle later, and a reader that can come in that cycle sees the pending
-write through a multiplexer. The record queue, the neighbor storage and the
-mode fill of an inter or PCM CU are built that way, so the bin reaches none
-of their storage registers. The cycles toward the core and the records are
-the same as with writes at the bin's own edge.
+write through a multiplexer. The record queue, the neighbor storage, the
+SAO values, the PU record words, the intra mode syntax, the PCM sample
+accumulator and the mode fill of an inter or PCM CU are built that way.
+The words that a phase may push are chosen by the phase and the pending
+pushes alone, outside the firing update, so neither the bin nor the firing
+of S2 selects them, and the bin only sets how many are pushed. The cycles
+toward the core and the records are the same as with writes at the bin's
+own edge.
 
 .. list-table::
    :header-rows: 1
@@ -1235,20 +1239,27 @@ the same as with writes at the bin's own edge.
      - in its cycle
      - the next candidates and the next state update read them
    * - ``nel_ctu_sao``, ``nel_ctu_intra``, ``nel_ctu_tt`` and
-       ``nel_ctu_pu`` state and value registers, ``nel_ctu_walk``
-       counters
+       ``nel_ctu_pu`` phase, element and value registers (such as the SAO
+       types, ``prev_intra_luma_pred_flag``, ``merge_flag``,
+       ``inter_pred_idc``, ``ref_idx_lX`` and the mvd magnitude),
+       ``nel_ctu_walk`` counters
      - in its cycle
      - the sub-FSM candidates read them, or the next bins of the element
        accumulate into them
+   * - ``late_*`` registers of ``nel_ctu_sao``, ``nel_ctu_pu`` and
+       ``nel_ctu_intra``
+     - in its cycle
+     - the strobe, slot and decoded value of each pending write
    * - ``nel_ctu_rec`` pointers, count and open-record count
      - in its cycle
      - the room checks, ``ctu_rec_busy`` and the handoff read the count
        in the next cycle
    * - ``nel_ctu_rec`` staged words
      - in its cycle, only in the fields that the bin decodes
-     - the phase alone chooses the words, and the bin sets how many are
-       pushed, so it reaches only the fields it decodes itself (the last
-       PU word, ``rqt_root_cbf`` and ``merge_idx`` of the CU word)
+     - ``merge_flag``, ``merge_idx`` and ``mvp_lX_flag`` of the last PU
+       word, ``merge_idx`` of the skip CU word, ``rqt_root_cbf`` of the
+       inter CU word, ``cbf_luma`` and ``CuQpDeltaVal`` of the TU word, and
+       the PCM sample
    * - ``nel_ctu_nbr`` write strobes and the skip flag
      - in its cycle
      - three bits that hold the pending write
@@ -1260,18 +1271,46 @@ the same as with writes at the bin's own edge.
      - one cycle later, from the staged words
      - the queue head is taken from the staged words until they are
        written
+   * - ``nel_ctu_sao`` offsets, signs, band positions, edge classes and
+       merge flags
+     - one cycle later
+     - the CTU record pushed in the next cycle and the count of nonzero
+       band offsets take the pending write through a multiplexer
+   * - ``nel_ctu_pu`` PU record words
+     - one cycle later, from the words built at the unit's last bin
+     - the PU records pushed at ``rqt_root_cbf`` in the next cycle take
+       the pending words through a multiplexer
+   * - ``nel_ctu_pu`` mvd
+     - one cycle later, from the sign and the magnitude
+     - none, because a unit ends at least one operation after its last
+       ``mvd_sign_flag`` and its record words take the mvd in the cycle
+       after it ends
+   * - ``nel_ctu_intra`` ``mpm_idx``, ``rem_intra_luma_pred_mode`` and
+       ``intra_chroma_pred_mode``
+     - one cycle later
+     - the mode derivation in the next cycle and the CU record take the
+       pending write through a multiplexer
+   * - ``nel_ctu_intra`` PCM sample accumulator
+     - one cycle later
+     - the sample word of the next cycle takes the pending sample through
+       the same shift
    * - ``nel_ctu_ipm`` left and above modes, ``IntraPredModeY`` and
        ``IntraPredModeC`` of an inter or PCM CU
      - one cycle later, at the position of that CU
      - none, because no mode is derived or read before the next CU's
        syntax
 
-The bound checker asserts that each forwarded view reads the same before
-and after its write lands, that a queued word does not change while it
-waits, and that a late mode fill never meets a mode derivation. The words
-pushed in the cycle of ``abort`` are never written, while the words pushed
-in the cycle before it are written in the abort cycle, so the records that
-the queue keeps at an abort are complete.
+The bound checker compares every word that leaves the queue with a shadow
+of the queue written at the push edge. It asserts that the forwarded
+neighbor flags, SAO words, PU record words and mode syntax read the same
+before and after their writes land, that every PCM sample word carries the
+samples before it, that a queued word does not change while it waits and
+that a late mode fill never meets a mode derivation. The CU record of an
+intra CU is pushed only in the transform tree, which the checker asserts as
+well, because the phases that push their own words choose them without
+regard to it. The words pushed in the cycle of ``abort`` are never written,
+while the words pushed in the cycle before it are written in the abort
+cycle, so the records that the queue keeps at an abort are complete.
 
 Every CTU starts with two ``NONE`` cycles (line buffer read and latch).
 The line buffer word is written back in the cycle in which
