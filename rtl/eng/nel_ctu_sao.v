@@ -64,10 +64,10 @@ module nel_ctu_sao (
   reg  [1:0] type_y_next;
   reg  [1:0] type_c_reg;
   reg  [1:0] type_c_next;
-  reg  [4:0] abs_reg                                                       [0:11];
-  reg  [3:0] sign_reg                                                      [ 0:2];
-  reg  [2:0] sign_count_reg                                                [ 0:2];
-  reg  [4:0] band_reg                                                      [ 0:2];
+  reg  [4:0] abs_reg                                                    [0:11];
+  reg  [3:0] sign_reg                                                   [ 0:2];
+  reg  [2:0] sign_count_reg                                             [ 0:2];
+  reg  [4:0] band_reg                                                   [ 0:2];
   reg  [1:0] eo_y_reg;
   reg  [1:0] eo_c_reg;
 
@@ -80,19 +80,18 @@ module nel_ctu_sao (
   reg        late_band_reg;
   reg        late_eo_reg;
   reg        late_bin_reg;
+  reg        late_start_reg;
   reg  [3:0] late_slot_reg;
   reg  [4:0] late_value_reg;
   reg  [2:0] late_count_value_reg;
 
   // Stored values with the late write applied
-  reg  [4:0] abs_view                                                      [0:11];
-  reg  [3:0] sign_view                                                     [ 0:2];
-  reg  [2:0] sign_count_view                                               [ 0:2];
-  reg  [4:0] band_view                                                     [ 0:2];
+  reg  [4:0] abs_view                                                   [0:11];
+  reg  [3:0] sign_view                                                  [ 0:2];
+  reg  [2:0] sign_count_view                                            [ 0:2];
+  reg  [4:0] band_view                                                  [ 0:2];
   reg  [1:0] eo_y_view;
   reg  [1:0] eo_c_view;
-  wire       merge_left_view = late_ml_reg ? late_bin_reg : merge_left_reg;
-  wire       merge_up_view = late_mu_reg ? late_bin_reg : merge_up_reg;
 
   // Offset range per component
   wire [3:0] depth_cur = (cidx_reg == 2'd0) ? bit_depth_y : bit_depth_c;
@@ -381,6 +380,7 @@ module nel_ctu_sao (
   // cycle, and the wide storage below takes them one cycle later.
   always @(posedge clk) begin
     if (!rst_n) begin
+      late_start_reg <= 1'b0;
       late_ml_reg    <= 1'b0;
       late_mu_reg    <= 1'b0;
       late_abs_reg   <= 1'b0;
@@ -389,6 +389,7 @@ module nel_ctu_sao (
       late_band_reg  <= 1'b0;
       late_eo_reg    <= 1'b0;
     end else begin
+      late_start_reg <= ctu_start;
       late_ml_reg    <= step && (elem_reg == EL_ML);
       late_mu_reg    <= step && (elem_reg == EL_MU);
       late_abs_reg   <= step && (elem_reg == EL_ABS) && group_done;
@@ -464,12 +465,14 @@ module nel_ctu_sao (
     end
   end
 
-  // Merge flags, cleared at each CTU
+  // Merge flags, cleared one cycle after each CTU start
+  wire merge_left_view = late_ml_reg ? late_bin_reg : !late_start_reg && merge_left_reg;
+  wire merge_up_view = late_mu_reg ? late_bin_reg : !late_start_reg && merge_up_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       merge_left_reg <= 1'b0;
       merge_up_reg   <= 1'b0;
-    end else if (ctu_start) begin
+    end else if (late_start_reg) begin
       merge_left_reg <= 1'b0;
       merge_up_reg   <= 1'b0;
     end else begin
