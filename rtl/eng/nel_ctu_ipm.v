@@ -245,27 +245,8 @@ module nel_ctu_ipm (
     end
   end
 
-  // Fill the modes of an inter or PCM coding unit one cycle after its flag, at the position of
-  // that unit, since the next unit can be decided at the same edge
-  reg       fill_reg;
-  reg [3:0] fill_x4_reg;
-  reg [3:0] fill_y4_reg;
-  reg [2:0] fill_log2_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fill_reg <= 1'b0;
-    end else begin
-      fill_reg <= dc_fill;
-    end
-  end
-  always @(posedge clk) begin
-    fill_x4_reg   <= cu_x4;
-    fill_y4_reg   <= cu_y4;
-    fill_log2_reg <= cu_log2;
-  end
-  wire [4:0] fill_size4 = 5'd1 << (fill_log2_reg - 3'd2);
-  wire [4:0] fill_x4_end = {1'b0, fill_x4_reg} + fill_size4;
-  wire [4:0] fill_y4_end = {1'b0, fill_y4_reg} + fill_size4;
+  // Mode fill of an inter or PCM coding unit, one cycle after its flag
+  reg fill_reg;
 
   // Candidate and result registers
   integer i;
@@ -293,6 +274,27 @@ module nel_ctu_ipm (
       end
     end
   end
+
+  // Take the position of the filled unit at its flag, because the next unit can be decided at
+  // the same edge
+  reg [3:0] fill_x4_reg;
+  reg [3:0] fill_y4_reg;
+  reg [2:0] fill_log2_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_reg <= 1'b0;
+    end else begin
+      fill_reg <= dc_fill;
+    end
+  end
+  always @(posedge clk) begin
+    fill_x4_reg   <= cu_x4;
+    fill_y4_reg   <= cu_y4;
+    fill_log2_reg <= cu_log2;
+  end
+  wire [4:0] fill_size4 = 5'd1 << (fill_log2_reg - 3'd2);
+  wire [4:0] fill_x4_end = {1'b0, fill_x4_reg} + fill_size4;
+  wire [4:0] fill_y4_end = {1'b0, fill_y4_reg} + fill_size4;
 
   // Mode storage at the right and bottom edges
   always @(posedge clk) begin
