@@ -231,47 +231,6 @@ module nel_ctu_ctl (
   wire [63:0] pu_w1 = pu_word1[rec_idx_reg*64+:64];
   wire pu_w1_on = pu_long[rec_idx_reg];
 
-  // Choose the record words by the phase and the pending pushes alone, because the queue
-  // registers them at every edge and the bin only sets how many are taken
-  always @(*) begin
-    push_data = {4 * 65{1'b0}};
-    if (cu_push) begin
-      push_data[194:0] = cu_push_data;
-    end else if (phase_reg == PH_INTRA) begin
-      push_data[129:0] = in_push_data;
-    end else if (phase_reg == PH_TT) begin
-      push_data[64:0] = tt_push_word;
-    end
-    if (rec_pend_reg) begin
-      push_data = ctu_rec_words;
-    end
-    if (!cu_push) begin
-      case (phase_reg)
-        PH_CTUREC: push_data = ctu_rec_words;
-        PH_SKIP, PH_SKIPEND: push_data[0*65+:65] = {1'b1, word_skip};
-        PH_PU: begin
-          if (pu_skip_reg) begin
-            push_data[0*65+:65] = {1'b1, word_skip};
-          end else begin
-            push_data[0*65+:65] = {1'b1, word_inter};
-            push_data[1*65+:65] = {1'b1, pu_end_word0};
-          end
-        end
-        PH_RQT: begin
-          push_data[0*65+:65] = {1'b1, word_inter};
-          push_data[1*65+:65] = {!pu_w1_on, pu_w0};
-          push_data[2*65+:65] = {1'b1, pu_w1};
-        end
-        PH_PUREC: begin
-          push_data[0*65+:65] = {!pu_w1_on, pu_w0};
-          push_data[1*65+:65] = {1'b1, pu_w1};
-        end
-        PH_EOS, PH_SUBSET: push_data[0*65+:65] = {1'b1, word_end};
-        default: ;
-      endcase
-    end
-  end
-
   // State update at the edge where the operation in S2 fires
   always @(*) begin
     phase_next      = phase_reg;
@@ -478,6 +437,47 @@ module nel_ctu_ctl (
       phase_next    = PH_IDLE;
       stall_next    = 1'b0;
       rec_pend_next = 1'b0;
+    end
+  end
+
+  // Choose the record words by the phase and the pending pushes alone, because the queue
+  // registers them at every edge and the bin only sets how many are taken
+  always @(*) begin
+    push_data = {4 * 65{1'b0}};
+    if (cu_push) begin
+      push_data[194:0] = cu_push_data;
+    end else if (phase_reg == PH_INTRA) begin
+      push_data[129:0] = in_push_data;
+    end else if (phase_reg == PH_TT) begin
+      push_data[64:0] = tt_push_word;
+    end
+    if (rec_pend_reg) begin
+      push_data = ctu_rec_words;
+    end
+    if (!cu_push) begin
+      case (phase_reg)
+        PH_CTUREC: push_data = ctu_rec_words;
+        PH_SKIP, PH_SKIPEND: push_data[0*65+:65] = {1'b1, word_skip};
+        PH_PU: begin
+          if (pu_skip_reg) begin
+            push_data[0*65+:65] = {1'b1, word_skip};
+          end else begin
+            push_data[0*65+:65] = {1'b1, word_inter};
+            push_data[1*65+:65] = {1'b1, pu_end_word0};
+          end
+        end
+        PH_RQT: begin
+          push_data[0*65+:65] = {1'b1, word_inter};
+          push_data[1*65+:65] = {!pu_w1_on, pu_w0};
+          push_data[2*65+:65] = {1'b1, pu_w1};
+        end
+        PH_PUREC: begin
+          push_data[0*65+:65] = {!pu_w1_on, pu_w0};
+          push_data[1*65+:65] = {1'b1, pu_w1};
+        end
+        PH_EOS, PH_SUBSET: push_data[0*65+:65] = {1'b1, word_end};
+        default: ;
+      endcase
     end
   end
 
