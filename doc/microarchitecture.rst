@@ -1222,9 +1222,10 @@ one cycle later, and a reader that can come in that cycle sees the pending
 write through a multiplexer. The record queue, the neighbor storage, the
 SAO values, the PU record words, the intra mode syntax, the PCM sample
 accumulator and the mode fill of an inter or PCM CU are built that way.
-The words that a phase may push are chosen by the phase and the pending
-pushes alone, outside the firing update, so neither the bin nor the firing
-of S2 selects them, and the bin only sets how many are pushed. The cycles
+The words that a phase may push are chosen from registered state alone
+(the phase, the PCM sample count and the pending pushes), outside the
+firing update, so neither the bin nor the firing of S2 selects them, and
+the bin only sets how many are pushed. The cycles
 toward the core and the records are the same as with writes at the bin's
 own edge.
 
