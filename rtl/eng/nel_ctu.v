@@ -356,6 +356,7 @@ module nel_ctu #(
   // Record queue
   wire [     2:0] push_n;
   wire [4*65-1:0] push_data;
+  wire [4*65-1:0] push_late;
   wire [     3:0] rec_count;
   wire            tt_hand_first;
 
@@ -365,6 +366,7 @@ module nel_ctu #(
       .abort    (abort),
       .push_n   (push_n),
       .push_data(push_data),
+      .push_late(push_late),
       .count    (rec_count),
       .busy     (ctu_rec_busy),
       .rec_afull(rec_afull),
@@ -401,6 +403,7 @@ module nel_ctu #(
   wire [2:0] in_push_now;
   wire [2:0] in_push_n;
   wire [129:0] in_push_data;
+  wire [129:0] in_push_late;
   wire [2:0] in_byp_used;
   wire in_byp_done;
   wire [23:0] mode_y;
@@ -455,6 +458,7 @@ module nel_ctu #(
       .push_now       (in_push_now),
       .push_n         (in_push_n),
       .push_data      (in_push_data),
+      .push_late      (in_push_late),
       .byp_used       (in_byp_used),
       .byp_done       (in_byp_done),
       .mode_y         (mode_y),
@@ -487,6 +491,7 @@ module nel_ctu #(
   wire [           2:0] tt_push_now;
   wire [           2:0] tt_push_n;
   wire [          64:0] tt_push_word;
+  wire [          63:0] tt_push_late;
   wire [           2:0] tt_byp_used;
   wire                  tt_byp_done;
   wire                  qp_bad;
@@ -545,6 +550,7 @@ module nel_ctu #(
       .push_now           (tt_push_now),
       .push_n             (tt_push_n),
       .push_word          (tt_push_word),
+      .push_word_late     (tt_push_late),
       .byp_used           (tt_byp_used),
       .byp_done           (tt_byp_done),
       .qp_bad             (qp_bad),
@@ -579,11 +585,11 @@ module nel_ctu #(
   wire [           2:0] pu_byp_used;
   wire                  pu_byp_done;
   wire                  mvd_bad;
-  wire [           2:0] merge_idx_now;
   wire [      4*64-1:0] pu_word0;
   wire [      4*64-1:0] pu_word1;
   wire [           3:0] pu_long;
   wire [          63:0] pu_end_word0;
+  wire [          63:0] pu_end_late;
 
   nel_ctu_pu u_pu (
       .clk          (clk),
@@ -618,11 +624,11 @@ module nel_ctu #(
       .byp_used     (pu_byp_used),
       .byp_done     (pu_byp_done),
       .mvd_bad      (mvd_bad),
-      .merge_idx_now(merge_idx_now),
       .rec_word0    (pu_word0),
       .rec_word1    (pu_word1),
       .rec_long     (pu_long),
-      .end_word0    (pu_end_word0)
+      .end_word0    (pu_end_word0),
+      .end_word_late(pu_end_late)
   );
 
   // Bypass results of the sub-FSM that owns the group; a group selected at an error edge ends
@@ -894,15 +900,17 @@ module nel_ctu #(
       .in_push_data          (in_push_data),
       .tt_push_n             (tt_push_n),
       .tt_push_word          (tt_push_word),
+      .tt_push_late          (tt_push_late),
+      .in_push_late          (in_push_late),
       .qp_bad                (qp_bad),
       .pu_c0_exit            (pu_c0_exit),
       .pu_c1_exit            (pu_c1_exit),
       .mvd_bad               (mvd_bad),
-      .merge_idx_now         (merge_idx_now),
       .pu_word0              (pu_word0),
       .pu_word1              (pu_word1),
       .pu_long               (pu_long),
       .pu_end_word0          (pu_end_word0),
+      .pu_end_late           (pu_end_late),
       .cand0_phase           (cand0_phase),
       .cand1_phase           (cand1_phase),
       .cand0_stall           (cand0_stall),
@@ -982,6 +990,7 @@ module nel_ctu #(
       .pu_enter_idx          (pu_enter_idx),
       .push_n                (push_n),
       .push_data             (push_data),
+      .push_late             (push_late),
       .ctu_done              (ctu_done),
       .ctu_addr_rs           (ctu_addr_rs),
       .seg_end               (seg_end),

@@ -38,15 +38,17 @@ module nel_ctu_ctl (
     input  wire [        129:0] in_push_data,
     input  wire [          2:0] tt_push_n,
     input  wire [         64:0] tt_push_word,
+    input  wire [         63:0] tt_push_late,
+    input  wire [        129:0] in_push_late,
     input  wire                 qp_bad,
     input  wire                 pu_c0_exit,
     input  wire                 pu_c1_exit,
     input  wire                 mvd_bad,
-    input  wire [          2:0] merge_idx_now,
     input  wire [     4*64-1:0] pu_word0,
     input  wire [     4*64-1:0] pu_word1,
     input  wire [          3:0] pu_long,
     input  wire [         63:0] pu_end_word0,
+    input  wire [         63:0] pu_end_late,
     input  wire [          4:0] cand0_phase,
     input  wire [          4:0] cand1_phase,
     input  wire                 cand0_stall,
@@ -126,6 +128,7 @@ module nel_ctu_ctl (
     output reg  [          1:0] pu_enter_idx,
     output reg  [          2:0] push_n,
     output reg  [     4*65-1:0] push_data,
+    output reg  [     4*65-1:0] push_late,
     output reg                  ctu_done,
     output reg  [         17:0] ctu_addr_rs,
     output reg                  seg_end,
@@ -216,7 +219,6 @@ module nel_ctu_ctl (
     word_skip[27:26]  = cu_log2_reg[1:0] - 2'd3;
     word_skip[29:28]  = 2'd2;
     word_skip[33]     = cu_tqb_reg;
-    word_skip[37:35]  = (phase_reg == PH_PU) ? merge_idx_now : 3'd0;
     word_inter        = 64'd0;
     word_inter[7:0]   = `NEL_REC_CU;
     word_inter[22:20] = cu_x8_reg;
@@ -225,7 +227,7 @@ module nel_ctu_ctl (
     word_inter[29:28] = 2'd1;
     word_inter[32:30] = cu_part_reg;
     word_inter[33]    = cu_tqb_reg;
-    word_inter[38]    = (phase_reg == PH_RQT) ? sel : 1'b1;
+    word_inter[38]    = phase_reg != PH_RQT;
   end
   wire [63:0] pu_w0 = pu_word0[rec_idx_reg*64+:64];
   wire [63:0] pu_w1 = pu_word1[rec_idx_reg*64+:64];
@@ -477,6 +479,38 @@ module nel_ctu_ctl (
         end
         PH_EOS, PH_SUBSET: push_data[0*65+:65] = {1'b1, word_end};
         default: ;
+      endcase
+    end
+  end
+
+  // Add the fields that the bin decodes to the words pushed at the previous edge: merge_idx of
+  // the skip CU word, the last PU word, rqt_root_cbf, cbf_luma and CuQpDeltaVal, and the PCM
+  // sample. The bin reaches them only through these narrow registers, not the staged words.
+  reg [4:0] late_phase_reg;
+  reg       late_cu_push_reg;
+  reg       late_skip_reg;
+  reg       late_sel_reg;
+  always @(posedge clk) begin
+    late_phase_reg   <= phase_reg;
+    late_cu_push_reg <= cu_push;
+    late_skip_reg    <= pu_skip_reg;
+    late_sel_reg     <= sel;
+  end
+  always @(*) begin
+    push_late = {4 * 65{1'b0}};
+    if (!late_cu_push_reg) begin
+      case (late_phase_reg)
+        PH_INTRA: push_late[129:0] = in_push_late;
+        PH_TT:    push_late[63:0] = tt_push_late;
+        PH_PU: begin
+          if (late_skip_reg) begin
+            push_late[37:35] = pu_end_late[25:23];
+          end else begin
+            push_late[1*65+:64] = pu_end_late;
+          end
+        end
+        PH_RQT:   push_late[38] = late_sel_reg;
+        default:  ;
       endcase
     end
   end

@@ -42,6 +42,7 @@ module nel_ctu_intra (
     output reg  [           2:0] push_now,
     output reg  [           2:0] push_n,
     output reg  [         129:0] push_data,
+    output reg  [         129:0] push_late,
     output wire [           2:0] byp_used,
     output wire                  byp_done,
     output wire [          23:0] mode_y,
@@ -106,6 +107,7 @@ module nel_ctu_intra (
   reg late_chroma_reg;
   reg late_clear_reg;
   reg late_raw_reg;
+  reg late_first_reg;
   reg [15:0] late_sample_reg;
   reg [1:0] late_pu_reg;
   reg [4:0] late_value_reg;
@@ -344,9 +346,9 @@ module nel_ctu_intra (
       IP_PCM_RAW: begin
         if (pcm_idx_reg[3:2] == 2'd0) begin
           push_data[0*65+:65] = {1'b0, word_pcm_hdr};
-          push_data[1*65+:65] = {1'b0, s2_raw, pcm_acc_view};
+          push_data[1*65+:65] = {1'b0, 16'd0, pcm_acc_view};
         end else begin
-          push_data[0*65+:65] = {pcm_idx_reg[3:2] == 2'd3, s2_raw, pcm_acc_view};
+          push_data[0*65+:65] = {pcm_idx_reg[3:2] == 2'd3, 16'd0, pcm_acc_view};
         end
       end
       default: ;
@@ -532,6 +534,19 @@ module nel_ctu_intra (
     late_pu_reg     <= pu_reg;
     late_value_reg  <= late_value;
     late_sample_reg <= s2_raw;
+    late_first_reg  <= pcm_idx_reg[3:2] == 2'd0;
+  end
+
+  // Add the sample of the previous edge to the sample word pushed there
+  always @(*) begin
+    push_late = 130'd0;
+    if (late_raw_reg) begin
+      if (late_first_reg) begin
+        push_late[1*65+48+:16] = late_sample_reg;
+      end else begin
+        push_late[0*65+48+:16] = late_sample_reg;
+      end
+    end
   end
 
   // Apply the late write to the mode derivation and the CU record, cleared at a CU start

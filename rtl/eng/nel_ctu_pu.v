@@ -34,11 +34,11 @@ module nel_ctu_pu (
     output wire [           2:0] byp_used,
     output wire                  byp_done,
     output wire                  mvd_bad,
-    output wire [           2:0] merge_idx_now,
     output wire [      4*64-1:0] rec_word0,
     output wire [      4*64-1:0] rec_word1,
     output wire [           3:0] rec_long,
-    output wire [          63:0] end_word0
+    output wire [          63:0] end_word0,
+    output wire [          63:0] end_word_late
 );
 
   // Phases, each naming the operation held in S2
@@ -63,6 +63,9 @@ module nel_ctu_pu (
   localparam [1:0] PRED_L1 = 2'd1;
   localparam [1:0] PRED_BI = 2'd2;
   localparam [3:0] EG_PREFIX_MAX = 4'd15;
+
+  // Fields of the last PU word that the bin decodes: merge_flag, merge_idx and mvp_lX_flag
+  localparam [63:0] LATE_FIELDS = 64'h0000_0030_03C0_0100;
 
   reg  [ 3:0] phase_reg;
   reg  [ 3:0] phase_next;
@@ -371,7 +374,6 @@ module nel_ctu_pu (
   wire           sel_exit = sel ? d_exit[1] : d_exit[0];
   integer        i;
   reg     [63:0] word0;
-  reg     [ 2:0] midx_end;
   always @(*) begin
     phase_next     = phase_reg;
     idx_next       = idx_reg;
@@ -480,7 +482,6 @@ module nel_ctu_pu (
     // Build the record of the unit that ends at this edge, before a next unit is entered. A unit
     // ends only at merge_flag, merge_idx or mvp_lX_flag, so inter_pred_idc and ref_idx_lX are
     // final in their registers and only the other fields take the bin.
-    midx_end     = midx_next;
     word0        = 64'd0;
     word0[7:0]   = `NEL_REC_PU;
     word0[19:8]  = {11'd0, !merge_next};
@@ -618,8 +619,10 @@ module nel_ctu_pu (
     end
   endgenerate
 
-  assign end_word0 = word0;
-  assign merge_idx_now = midx_end;
+  // Push the last PU word without the fields that the bin decodes, which the queue takes from the
+  // captured word one cycle later
+  assign end_word0 = word0 & ~LATE_FIELDS;
+  assign end_word_late = late_word0_reg & LATE_FIELDS;
   assign mvd_bad = fire && (((phase_reg == PP_EGP) && byp_done && (byp_val_un[3:0] == EG_PREFIX_MAX)) ||
                             ((phase_reg == PP_SIGN) && abs_over));
 

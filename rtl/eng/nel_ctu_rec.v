@@ -9,6 +9,7 @@ module nel_ctu_rec #(
     input  wire            abort,
     input  wire [     2:0] push_n,
     input  wire [4*65-1:0] push_data,
+    input  wire [4*65-1:0] push_late,
     output wire [     3:0] count,
     output wire            busy,
     input  wire            rec_afull,
@@ -40,10 +41,12 @@ module nel_ctu_rec #(
   reg [PTR_W-1:0] stage_ptr_reg;
   reg [4*WORD_W-1:0] stage_data_reg;
 
-  // Take the head from the staged words until they are written
+  // Take the head from the staged words until they are written. The fields that the bin decodes
+  // arrive one cycle after the push, on push_late.
+  wire [4*WORD_W-1:0] stage_words = stage_data_reg | push_late;
   wire [PTR_W-1:0] stage_offset = rd_ptr_reg - stage_ptr_reg;
   wire stage_hit = stage_offset < stage_n_reg;
-  wire [WORD_W-1:0] head = stage_hit ? stage_data_reg[stage_offset[1:0]*WORD_W+:WORD_W] :
+  wire [WORD_W-1:0] head = stage_hit ? stage_words[stage_offset[1:0]*WORD_W+:WORD_W] :
       mem_reg[rd_ptr_reg];
 
   // Start a record only with room downstream. The TU record of a handoff leaves in the first
@@ -137,7 +140,7 @@ module nel_ctu_rec #(
   always @(posedge clk) begin
     for (i = 0; i < 4; i = i + 1) begin
       if (i < stage_n_reg) begin
-        mem_reg[stage_ptr_reg+i[PTR_W-1:0]] <= stage_data_reg[i*WORD_W+:WORD_W];
+        mem_reg[stage_ptr_reg+i[PTR_W-1:0]] <= stage_words[i*WORD_W+:WORD_W];
       end
     end
   end

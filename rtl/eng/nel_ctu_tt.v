@@ -55,6 +55,7 @@ module nel_ctu_tt (
     output wire [           2:0] push_now,
     output reg  [           2:0] push_n,
     output reg  [          64:0] push_word,
+    output wire [          63:0] push_word_late,
     output wire [           2:0] byp_used,
     output wire                  byp_done,
     output wire                  qp_bad,
@@ -286,12 +287,10 @@ module nel_ctu_tt (
     word_tu[23:20] = tu_x4;
     word_tu[27:24] = tu_y4;
     word_tu[29:28] = t_log2_reg[1:0] - 2'd2;
-    word_tu[30]    = cbf_luma_next;
     word_tu[31]    = blk_cb;
     word_tu[32]    = blk_cr;
     word_tu[33]    = chroma_here;
     word_tu[34]    = qp_coded_tu;
-    word_tu[41:35] = qp_val_eff;
     word_tu[45]    = blk_cb_lower;
     word_tu[46]    = blk_cr_lower;
   end
@@ -544,6 +543,14 @@ module nel_ctu_tt (
       owner_reg        <= owner_next;
     end
   end
+
+  // Push the TU word without cbf_luma and CuQpDeltaVal, which the bin decodes. The queue takes
+  // them one cycle later, from cbf_luma_reg and from the captured value.
+  reg [6:0] late_qp_reg;
+  always @(posedge clk) begin
+    late_qp_reg <= qp_val_eff;
+  end
+  assign push_word_late = {22'd0, late_qp_reg, 4'd0, cbf_luma_reg, 30'd0};
 
   // Residual handoff, with the fields of the next block loaded while the residual unit works
   always @(posedge clk) begin
