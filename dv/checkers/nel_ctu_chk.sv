@@ -55,6 +55,7 @@ module nel_ctu_chk (
     input logic         mode_fire,
     input logic         chroma_fire,
     input logic [259:0] push_data,
+    input logic [259:0] push_late,
     input logic [  2:0] rec_wr_ptr,
     input logic [  2:0] rec_rd_ptr,
     input logic [  6:0] sao_late,
@@ -115,20 +116,33 @@ module nel_ctu_chk (
                    (nbr_pending && !leaf_write && !skip_write && !lb_latch) |=>
                    $stable({above_depth, left_depth, above_skip, left_skip}));
 
-  // Every word leaves the queue as it was pushed, whether it comes from the staged words or from
-  // storage. The shadow takes the words at the push edge, as storage without the late write would.
-  logic [64:0] rec_shadow[8];
+  // Every word leaves the queue as it was pushed, with the fields that the bin decodes added one
+  // cycle later, whether it comes from the staged words or from storage. The shadow takes the
+  // words at the push edge, as storage without the late write would.
+  logic [64:0] rec_shadow  [8];
+  logic [ 2:0] shadow_ptr;
+  logic [ 2:0] shadow_n;
+  logic [ 2:0] shadow_offset;
+  logic [64:0] shadow_head;
   always_ff @(posedge clk) begin
     for (int w = 0; w < 4; w++) begin
+      if (w < shadow_n) begin
+        rec_shadow[shadow_ptr+w[2:0]] <= rec_shadow[shadow_ptr+w[2:0]] | push_late[w*65+:65];
+      end
       if (w < push_n) begin
         rec_shadow[rec_wr_ptr+w[2:0]] <= push_data[w*65+:65];
       end
     end
+    shadow_ptr <= rec_wr_ptr;
+    shadow_n   <= (rst_n && !abort) ? push_n : 3'd0;
   end
+  assign shadow_offset = rec_rd_ptr - shadow_ptr;
+  assign shadow_head = (shadow_offset < shadow_n) ?
+      (rec_shadow[rec_rd_ptr] | push_late[shadow_offset[1:0]*65+:65]) : rec_shadow[rec_rd_ptr];
 
   a_rec_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ctu_rec_valid |-> ({ctu_rec_last, ctu_rec_data} == rec_shadow[rec_rd_ptr]));
+                   ctu_rec_valid |-> ({ctu_rec_last, ctu_rec_data} == shadow_head));
 
   a_rec_stage_head :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -370,6 +384,7 @@ bind nel_ctu nel_ctu_chk u_nel_ctu_chk (
     .mode_fire    (u_intra.u_ipm.mode_fire),
     .chroma_fire  (u_intra.u_ipm.chroma_fire),
     .push_data    (push_data),
+    .push_late    (push_late),
     .rec_wr_ptr   (u_rec.wr_ptr_reg),
     .rec_rd_ptr   (u_rec.rd_ptr_reg),
     .sao_late     ({u_sao.late_ml_reg, u_sao.late_mu_reg, u_sao.late_abs_reg, u_sao.late_sign_reg,
