@@ -1225,7 +1225,10 @@ accumulator and the mode fill of an inter or PCM CU are built that way.
 The words that a phase may push are chosen from registered state alone
 (the phase, the PCM sample count and the pending pushes), outside the
 firing update, so neither the bin nor the firing of S2 selects them, and
-the bin only sets how many are pushed. The cycles
+the bin only sets how many are pushed. The fields that the bin decodes
+itself are zero in the pushed words and are added one cycle later
+(``push_late``), from the registers that capture them, to the staged words
+on their way into storage and to the queue head. The cycles
 toward the core and the records are the same as with writes at the bin's
 own edge.
 
@@ -1247,20 +1250,21 @@ own edge.
      - in its cycle
      - the sub-FSM candidates read them, or the next bins of the element
        accumulate into them
-   * - ``late_*`` registers of ``nel_ctu_sao``, ``nel_ctu_pu`` and
-       ``nel_ctu_intra``
+   * - ``late_*`` registers of ``nel_ctu_sao``, ``nel_ctu_pu``,
+       ``nel_ctu_intra``, ``nel_ctu_tt`` and ``nel_ctu_ctl``
      - in its cycle
-     - the strobe, slot and decoded value of each pending write
+     - the strobe, slot and decoded value of each pending write, and the
+       decoded fields of the pushed words (``merge_flag``, ``merge_idx``
+       and ``mvp_lX_flag`` of the last PU word, ``merge_idx`` of the skip
+       CU word, ``rqt_root_cbf``, ``CuQpDeltaVal`` and the PCM sample)
    * - ``nel_ctu_rec`` pointers, count and open-record count
      - in its cycle
      - the room checks, ``ctu_rec_busy`` and the handoff read the count
        in the next cycle
    * - ``nel_ctu_rec`` staged words
-     - in its cycle, only in the fields that the bin decodes
-     - ``merge_flag``, ``merge_idx`` and ``mvp_lX_flag`` of the last PU
-       word, ``merge_idx`` of the skip CU word, ``rqt_root_cbf`` of the
-       inter CU word, ``cbf_luma`` and ``CuQpDeltaVal`` of the TU word, and
-       the PCM sample
+     - never, the decoded fields are added one cycle later
+     - the words are chosen from registered state, and storage and the
+       queue head take the decoded fields from ``push_late``
    * - ``nel_ctu_nbr`` write strobes and the skip flag
      - in its cycle
      - three bits that hold the pending write
@@ -1302,7 +1306,8 @@ own edge.
        syntax
 
 The bound checker compares every word that leaves the queue with a shadow
-of the queue written at the push edge. It asserts that the forwarded
+of the queue written at the push edge, to which the decoded fields are
+added one cycle later. It asserts that the forwarded
 neighbor flags, SAO words, PU record words and mode syntax read the same
 before and after their writes land, that every PCM sample word carries the
 samples before it, that a queued word does not change while it waits and
