@@ -1221,16 +1221,15 @@ Wide storage that no candidate reads takes the bin's effect from a register
 one cycle later, and a reader that can come in that cycle sees the pending
 write through a multiplexer. The record queue, the neighbor storage, the
 SAO values, the PU record words, the intra mode syntax, the PCM sample
-accumulator and the mode fill of an inter or PCM CU are built that way.
-The words that a phase may push are chosen from registered state alone
-(the phase, the PCM sample count and the pending pushes), outside the
-firing update, so neither the bin nor the firing of S2 selects them, and
-the bin only sets how many are pushed. The fields that the bin decodes
-itself are zero in the pushed words and are added one cycle later
-(``push_late``), from the registers that capture them, to the staged words
-on their way into storage and to the queue head. The cycles
-toward the core and the records are the same as with writes at the bin's
-own edge.
+accumulator and the mode fill of an inter or PCM CU are built that way. The
+words that a phase may push are chosen from registered state alone (the
+phase, the PCM sample count and the pending pushes), outside the firing
+update, so neither the bin nor the firing of S2 selects them, and the bin
+only sets how many are pushed. The fields that the bin decodes itself are
+zero in the pushed words and are added one cycle later (``push_late``),
+from the registers that capture them, to the staged words on their way into
+storage and to the queue head. The cycles toward the core and the records
+are the same as with writes at the bin's own edge.
 
 .. list-table::
    :header-rows: 1
@@ -1307,16 +1306,16 @@ own edge.
 
 The bound checker compares every word that leaves the queue with a shadow
 of the queue written at the push edge, to which the decoded fields are
-added one cycle later. It asserts that the forwarded
-neighbor flags, SAO words, PU record words and mode syntax read the same
-before and after their writes land, that every PCM sample word carries the
-samples before it, that a queued word does not change while it waits and
-that a late mode fill never meets a mode derivation. The CU record of an
-intra CU is pushed only in the transform tree, which the checker asserts as
-well, because the phases that push their own words choose them without
-regard to it. The words pushed in the cycle of ``abort`` are never written,
-while the words pushed in the cycle before it are written in the abort
-cycle, so the records that the queue keeps at an abort are complete.
+added one cycle later. It asserts that the forwarded neighbor flags, SAO
+words, PU record words and mode syntax read the same before and after their
+writes land, that every PCM sample word carries the samples before it, that
+a queued word does not change while it waits and that a late mode fill
+never meets a mode derivation. The CU record of an intra CU is pushed only
+in the transform tree, which the checker asserts as well, because the
+phases that push their own words choose them without regard to it. The
+words pushed in the cycle of ``abort`` are never written, while the words
+pushed in the cycle before it are written in the abort cycle, so the
+records that the queue keeps at an abort are complete.
 
 Every CTU starts with two ``NONE`` cycles (line buffer read and latch).
 The line buffer word is written back in the cycle in which
