@@ -2,61 +2,83 @@
 `include "nel_defs.vh"
 
 module nel_ctu_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        abort,
-    input logic [17:0] pic_size_ctb,
-    input logic        tiles_enabled,
-    input logic        seg_start,
-    input logic [17:0] seg_addr_rs,
-    input logic        ctu_done,
-    input logic [17:0] ctu_addr_rs,
-    input logic [17:0] cur_ctu_rs,
-    input logic        seg_end,
-    input logic        seg_err,
-    input logic        owner_res,
-    input logic [ 3:0] s2_op,
-    input logic        s2_fire,
-    input logic [ 2:0] s2_byp_n,
-    input logic [ 2:0] ctu_byp_used,
-    input logic [ 3:0] ctu_c0_op,
-    input logic [ 7:0] ctu_c0_ctx,
-    input logic [ 3:0] ctu_c1_op,
-    input logic [ 7:0] ctu_c1_ctx,
-    input logic        sel,
-    input logic        tb_valid,
-    input logic [ 2:0] tb_log2,
-    input logic [ 1:0] tb_cidx,
-    input logic        tb_lower,
-    input logic [ 1:0] tb_scan,
-    input logic        tb_done,
-    input logic        ctu_rec_valid,
-    input logic [63:0] ctu_rec_data,
-    input logic        ctu_rec_last,
-    input logic        rec_afull,
-    input logic [ 2:0] push_n,
-    input logic [ 3:0] rec_count,
-    input logic        leaf_write,
-    input logic        skip_write,
-    input logic        cu_push,
-    input logic [ 2:0] cu_push_n,
-    input logic        lb_read,
-    input logic        lb_write,
-    input logic [ 4:0] phase_reg,
-    input logic        lb_latch,
-    input logic        nbr_pending,
-    input logic [15:0] above_depth,
-    input logic [15:0] left_depth,
-    input logic [ 7:0] above_skip,
-    input logic [ 7:0] left_skip,
-    input logic [64:0] rec_head,
-    input logic        rec_stage_hit,
-    input logic        mode_fill,
-    input logic        mode_fire,
-    input logic        chroma_fire
+    input logic         clk,
+    input logic         rst_n,
+    input logic         abort,
+    input logic [ 17:0] pic_size_ctb,
+    input logic         tiles_enabled,
+    input logic         seg_start,
+    input logic [ 17:0] seg_addr_rs,
+    input logic         ctu_done,
+    input logic [ 17:0] ctu_addr_rs,
+    input logic [ 17:0] cur_ctu_rs,
+    input logic         seg_end,
+    input logic         seg_err,
+    input logic         owner_res,
+    input logic [  3:0] s2_op,
+    input logic         s2_fire,
+    input logic [  2:0] s2_byp_n,
+    input logic [  2:0] ctu_byp_used,
+    input logic [  3:0] ctu_c0_op,
+    input logic [  7:0] ctu_c0_ctx,
+    input logic [  3:0] ctu_c1_op,
+    input logic [  7:0] ctu_c1_ctx,
+    input logic         sel,
+    input logic         tb_valid,
+    input logic [  2:0] tb_log2,
+    input logic [  1:0] tb_cidx,
+    input logic         tb_lower,
+    input logic [  1:0] tb_scan,
+    input logic         tb_done,
+    input logic         ctu_rec_valid,
+    input logic [ 63:0] ctu_rec_data,
+    input logic         ctu_rec_last,
+    input logic         rec_afull,
+    input logic [  2:0] push_n,
+    input logic [  3:0] rec_count,
+    input logic         leaf_write,
+    input logic         skip_write,
+    input logic         cu_push,
+    input logic [  2:0] cu_push_n,
+    input logic         lb_read,
+    input logic         lb_write,
+    input logic [  4:0] phase_reg,
+    input logic         lb_latch,
+    input logic         nbr_pending,
+    input logic [ 15:0] above_depth,
+    input logic [ 15:0] left_depth,
+    input logic [  7:0] above_skip,
+    input logic [  7:0] left_skip,
+    input logic [ 64:0] rec_head,
+    input logic         rec_stage_hit,
+    input logic         mode_fill,
+    input logic         mode_fire,
+    input logic         chroma_fire,
+    input logic [259:0] push_data,
+    input logic [259:0] push_late,
+    input logic [  2:0] rec_wr_ptr,
+    input logic [  2:0] rec_rd_ptr,
+    input logic [  6:0] sao_late,
+    input logic [ 63:0] sao_word0,
+    input logic [191:0] sao_words,
+    input logic         pu_late,
+    input logic [  1:0] pu_late_idx,
+    input logic [255:0] pu_word0,
+    input logic [255:0] pu_word1,
+    input logic [  3:0] pu_long,
+    input logic [  3:0] mode_late,
+    input logic [ 39:0] mode_reg,
+    input logic [ 39:0] mode_read,
+    input logic         intra_fire,
+    input logic [  3:0] intra_phase,
+    input logic [  3:0] pcm_idx,
+    input logic [ 15:0] pcm_sample,
+    input logic [129:0] in_push_data
 );
 
   localparam logic [4:0] PH_IDLE = 5'd0;
+  localparam logic [4:0] PH_TT = 5'd13;
+  localparam logic [3:0] IP_PCM_RAW = 4'd1;
 
   // Candidate selected into S2 by this edge
   logic [3:0] sel_op;
@@ -83,16 +105,92 @@ module nel_ctu_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cu_push |->
                    ((push_n == cu_push_n) && ((push_n == 3'd2) || (push_n == 3'd3))));
 
+  // The coding unit record is pushed only in the transform tree, so it never meets the words
+  // that the other phases choose
+  a_cu_push_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) cu_push |-> (phase_reg == PH_TT));
+
   // Neighbor flags and depths written one cycle late read the same before and after they land
   a_nbr_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (nbr_pending && !leaf_write && !skip_write && !lb_latch) |=>
                    $stable({above_depth, left_depth, above_skip, left_skip}));
 
-  // A queued word reads the same before and after its late write lands
+  // Every word leaves the queue as it was pushed, with the fields that the bin decodes added one
+  // cycle later, whether it comes from the staged words or from storage. The shadow takes the
+  // words at the push edge, as storage without the late write would.
+  logic [64:0] rec_shadow  [8];
+  logic [ 2:0] shadow_ptr;
+  logic [ 2:0] shadow_n;
+  logic [ 2:0] shadow_offset;
+  logic [64:0] shadow_head;
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < 4; w++) begin
+      if (w < shadow_n) begin
+        rec_shadow[shadow_ptr+w[2:0]] <= rec_shadow[shadow_ptr+w[2:0]] | push_late[w*65+:65];
+      end
+      if (w < push_n) begin
+        rec_shadow[rec_wr_ptr+w[2:0]] <= push_data[w*65+:65];
+      end
+    end
+    shadow_ptr <= rec_wr_ptr;
+    shadow_n   <= (rst_n && !abort) ? push_n : 3'd0;
+  end
+  assign shadow_offset = rec_rd_ptr - shadow_ptr;
+  assign shadow_head = (shadow_offset < shadow_n) ?
+      (rec_shadow[rec_rd_ptr] | push_late[shadow_offset[1:0]*65+:65]) : rec_shadow[rec_rd_ptr];
+
   a_rec_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
+                   ctu_rec_valid |-> ({ctu_rec_last, ctu_rec_data} == shadow_head));
+
+  a_rec_stage_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
                    (rec_stage_hit && !ctu_rec_valid && !abort) |=> $stable(rec_head));
+
+  // Late SAO, PU and mode writes read the same before and after they land
+  a_sao_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((sao_late != 7'd0) && !abort) |=>
+                   ((sao_late != 7'd0) || $stable({sao_word0, sao_words})));
+
+  logic [128:0] pu_slot;
+  logic [128:0] pu_slot_last;
+  logic [  1:0] pu_idx_last;
+  assign pu_slot = {pu_long[pu_idx_last], pu_word1[pu_idx_last*64+:64],
+                    pu_word0[pu_idx_last*64+:64]};
+  always_ff @(posedge clk) begin
+    pu_idx_last  <= pu_late_idx;
+    pu_slot_last <= {pu_long[pu_late_idx], pu_word1[pu_late_idx*64+:64],
+                     pu_word0[pu_late_idx*64+:64]};
+  end
+
+  a_pu_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (pu_late && !abort) |=> (pu_slot == pu_slot_last));
+
+  logic [39:0] mode_read_last;
+  always_ff @(posedge clk) mode_read_last <= mode_read;
+
+  a_mode_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (mode_late != 4'd0) |=> (mode_reg == mode_read_last));
+
+  // A PCM sample word carries the three samples before it, as shifted in at their own edges
+  logic        pcm_fire;
+  logic [47:0] pcm_shadow;
+  logic [47:0] pcm_word;
+  assign pcm_fire = intra_fire && (intra_phase == IP_PCM_RAW);
+  assign pcm_word = (pcm_idx[3:2] == 2'd0) ? in_push_data[65+:48] : in_push_data[0+:48];
+  always_ff @(posedge clk) begin
+    if (pcm_fire) begin
+      pcm_shadow <= {pcm_sample, pcm_shadow[47:16]};
+    end
+  end
+
+  a_pcm_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (pcm_fire && (pcm_idx[1:0] == 2'd3)) |-> (pcm_word == pcm_shadow));
 
   a_rec_head_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -284,5 +382,27 @@ bind nel_ctu nel_ctu_chk u_nel_ctu_chk (
     .rec_stage_hit(u_rec.stage_hit),
     .mode_fill    (u_intra.u_ipm.fill_reg),
     .mode_fire    (u_intra.u_ipm.mode_fire),
-    .chroma_fire  (u_intra.u_ipm.chroma_fire)
+    .chroma_fire  (u_intra.u_ipm.chroma_fire),
+    .push_data    (push_data),
+    .push_late    (push_late),
+    .rec_wr_ptr   (u_rec.wr_ptr_reg),
+    .rec_rd_ptr   (u_rec.rd_ptr_reg),
+    .sao_late     ({u_sao.late_ml_reg, u_sao.late_mu_reg, u_sao.late_abs_reg, u_sao.late_sign_reg,
+                    u_sao.late_count_reg, u_sao.late_band_reg, u_sao.late_eo_reg}),
+    .sao_word0    (sao_word0),
+    .sao_words    (sao_words),
+    .pu_late      (u_pu.late_word_reg),
+    .pu_late_idx  (u_pu.late_idx_reg),
+    .pu_word0     (pu_word0),
+    .pu_word1     (pu_word1),
+    .pu_long      (pu_long),
+    .mode_late    ({u_intra.late_mpm_reg, u_intra.late_rem_reg, u_intra.late_chroma_reg,
+                    u_intra.late_clear_reg}),
+    .mode_reg     ({u_intra.mpm_reg, u_intra.rem_reg, u_intra.chroma_reg}),
+    .mode_read    ({u_intra.u_ipm.mpm_idx, u_intra.u_ipm.rem_mode, u_intra.u_ipm.chroma_mode}),
+    .intra_fire   (u_intra.fire),
+    .intra_phase  (u_intra.phase_reg),
+    .pcm_idx      (u_intra.pcm_idx_reg[3:0]),
+    .pcm_sample   (s2_raw),
+    .in_push_data (in_push_data)
 );

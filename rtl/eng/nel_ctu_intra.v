@@ -42,6 +42,7 @@ module nel_ctu_intra (
     output reg  [           2:0] push_now,
     output reg  [           2:0] push_n,
     output reg  [         129:0] push_data,
+    output reg  [         129:0] push_late,
     output wire [           2:0] byp_used,
     output wire                  byp_done,
     output wire [          23:0] mode_y,
@@ -77,11 +78,8 @@ module nel_ctu_intra (
   reg [3:0] prev_reg;
   reg [3:0] prev_next;
   reg [7:0] mpm_reg;
-  reg [7:0] mpm_next;
   reg [19:0] rem_reg;
-  reg [19:0] rem_next;
   reg [11:0] chroma_reg;
-  reg [11:0] chroma_next;
   reg [2:0] chroma_ready_reg;
   reg [2:0] chroma_ready_next;
   reg [1:0] pu_reg;
@@ -99,9 +97,27 @@ module nel_ctu_intra (
   reg [10:0] pcm_idx_reg;
   reg [10:0] pcm_idx_next;
   reg [47:0] pcm_acc_reg;
-  reg [47:0] pcm_acc_next;
+  reg [47:0] pcm_acc_view;
   reg pending_reg;
   reg pending_next;
+
+  // Mode syntax of the previous edge, which reaches storage one cycle late
+  reg late_mpm_reg;
+  reg late_rem_reg;
+  reg late_chroma_reg;
+  reg late_clear_reg;
+  reg late_raw_reg;
+  reg late_first_reg;
+  reg [15:0] late_sample_reg;
+  reg [1:0] late_pu_reg;
+  reg [4:0] late_value_reg;
+  reg [7:0] mpm_view;
+  reg [19:0] rem_view;
+  reg [11:0] chroma_view;
+  reg late_mpm;
+  reg late_rem;
+  reg late_chroma;
+  reg [4:0] late_value;
 
   wire [2:0] cu_npu = cu_nxn ? 3'd4 : 3'd1;
   wire pu_last = {1'b0, pu_reg} + 3'd1 == cu_npu;
@@ -128,10 +144,10 @@ module nel_ctu_intra (
       .left_avail   (left_avail),
       .pu_ready     (pu_ready_reg),
       .prev_flags   (prev_reg),
-      .mpm_idx      (mpm_reg),
-      .rem_mode     (rem_reg),
+      .mpm_idx      (mpm_view),
+      .rem_mode     (rem_view),
       .chroma_ready (chroma_ready_reg),
-      .chroma_mode  (chroma_reg),
+      .chroma_mode  (chroma_view),
       .mode_y       (mode_y),
       .mode_c       (mode_c),
       .done         (ipm_done)
@@ -304,14 +320,14 @@ module nel_ctu_intra (
 
     word_cu1            = 64'd0;
     word_cu1[5:0]       = mode_c[5:0];
-    word_cu1[8:6]       = chroma_reg[2:0];
+    word_cu1[8:6]       = chroma_view[2:0];
     word_cu1[12:9]      = prev_reg;
-    word_cu1[20:13]     = mpm_reg;
-    word_cu1[40:21]     = rem_reg;
+    word_cu1[20:13]     = mpm_view;
+    word_cu1[40:21]     = rem_view;
 
     word_cu2            = 64'd0;
     word_cu2[17:0]      = mode_c[23:6];
-    word_cu2[26:18]     = chroma_reg[11:3];
+    word_cu2[26:18]     = chroma_view[11:3];
 
     word_pcm_hdr        = 64'd0;
     word_pcm_hdr[7:0]   = `NEL_REC_PCM;
@@ -321,15 +337,30 @@ module nel_ctu_intra (
     word_pcm_hdr[37:33] = 5'd16;
   end
 
+  // Choose the pushed words by the phase and the sample count alone, because the queue registers
+  // them at every edge and the bin only sets how many are taken
+  always @(*) begin
+    push_data = 130'd0;
+    case (phase_reg)
+      IP_PCMF: push_data[0*65+:65] = {1'b1, word_pcm_cu};
+      IP_PCM_RAW: begin
+        if (pcm_idx_reg[3:2] == 2'd0) begin
+          push_data[0*65+:65] = {1'b0, word_pcm_hdr};
+          push_data[1*65+:65] = {1'b0, 16'd0, pcm_acc_view};
+        end else begin
+          push_data[0*65+:65] = {pcm_idx_reg[3:2] == 2'd3, 16'd0, pcm_acc_view};
+        end
+      end
+      default: ;
+    endcase
+  end
+
   // State update at the edge where the operation in S2 fires
   wire fire = step && active && !stall;
   always @(*) begin
     phase_next        = phase_reg;
     cu_pcm_next       = cu_pcm_reg;
     prev_next         = prev_reg;
-    mpm_next          = mpm_reg;
-    rem_next          = rem_reg;
-    chroma_next       = chroma_reg;
     chroma_ready_next = chroma_ready_reg;
     pu_next           = pu_reg;
     pu_ready_next     = pu_ready_reg;
@@ -338,18 +369,19 @@ module nel_ctu_intra (
     byp_val_next      = byp_val_reg;
     pcm_cidx_next     = pcm_cidx_reg;
     pcm_idx_next      = pcm_idx_reg;
-    pcm_acc_next      = pcm_acc_reg;
     ipm_start         = 1'b0;
     ipm_dc_fill       = dc_fill;
     pending_next      = pending_reg && !cu_push;
     push_n            = 3'd0;
-    push_data         = 130'd0;
+    late_mpm          = 1'b0;
+    late_rem          = 1'b0;
+    late_chroma       = 1'b0;
+    late_value        = byp_val_fl[4:0];
 
     if (fire) begin
       phase_next = sel ? d_phase[1] : d_phase[0];
       case (phase_reg)
         IP_PCMF: begin
-          push_data[0*65+:65] = {1'b1, word_pcm_cu};
           if (sel) begin
             cu_pcm_next   = 1'b1;
             ipm_dc_fill   = 1'b1;
@@ -359,16 +391,8 @@ module nel_ctu_intra (
           end
         end
         IP_PCM_RAW: begin
-          pcm_acc_next = {s2_raw, pcm_acc_reg[47:16]};
           if (pcm_idx_reg[1:0] == 2'd3) begin
-            if (pcm_idx_reg[3:2] == 2'd0) begin
-              push_n              = 3'd2;
-              push_data[0*65+:65] = {1'b0, word_pcm_hdr};
-              push_data[1*65+:65] = {1'b0, s2_raw, pcm_acc_reg};
-            end else begin
-              push_n              = 3'd1;
-              push_data[0*65+:65] = {pcm_idx_reg[3:2] == 2'd3, s2_raw, pcm_acc_reg};
-            end
+            push_n = (pcm_idx_reg[3:2] == 2'd0) ? 3'd2 : 3'd1;
           end
           pcm_idx_next = pcm_idx_reg + 11'd1;
           if (pcm_last) begin
@@ -388,9 +412,10 @@ module nel_ctu_intra (
           byp_val_next = (phase_reg == IP_MPM) ? byp_val_un : byp_val_fl;
           if (byp_done) begin
             if (phase_reg == IP_MPM) begin
-              mpm_next[pu_reg*2+:2] = byp_val_un[1:0];
+              late_mpm   = 1'b1;
+              late_value = {3'd0, byp_val_un[1:0]};
             end else begin
-              rem_next[pu_reg*5+:5] = byp_val_fl[4:0];
+              late_rem = 1'b1;
             end
             pu_ready_next = {1'b0, pu_reg} + 3'd1;
             pu_next       = pu_reg + 2'd1;
@@ -398,18 +423,19 @@ module nel_ctu_intra (
         end
         IP_CHR0: begin
           if (!sel) begin
-            chroma_next[pu_reg*3+:3] = 3'd4;
-            chroma_ready_next        = {1'b0, pu_reg} + 3'd1;
-            pu_next                  = pu_reg + 2'd1;
+            late_chroma       = 1'b1;
+            late_value        = 5'd4;
+            chroma_ready_next = {1'b0, pu_reg} + 3'd1;
+            pu_next           = pu_reg + 2'd1;
           end
         end
         IP_CHR1: begin
           byp_rem_next = byp_rem_reg - {3'd0, byp_used};
           byp_val_next = byp_val_fl;
           if (byp_done) begin
-            chroma_next[pu_reg*3+:3] = byp_val_fl[2:0];
-            chroma_ready_next        = {1'b0, pu_reg} + 3'd1;
-            pu_next                  = pu_reg + 2'd1;
+            late_chroma       = 1'b1;
+            chroma_ready_next = {1'b0, pu_reg} + 3'd1;
+            pu_next           = pu_reg + 2'd1;
           end
         end
         default: ;
@@ -443,9 +469,6 @@ module nel_ctu_intra (
       phase_next        = enter_pcm ? IP_PCMF : IP_PREV;
       cu_pcm_next       = 1'b0;
       prev_next         = 4'd0;
-      mpm_next          = 8'd0;
-      rem_next          = 20'd0;
-      chroma_next       = 12'd0;
       chroma_ready_next = 3'd0;
       pu_next           = 2'd0;
       pu_ready_next     = 3'd0;
@@ -462,9 +485,6 @@ module nel_ctu_intra (
       phase_reg        <= IP_PCMF;
       cu_pcm_reg       <= 1'b0;
       prev_reg         <= 4'd0;
-      mpm_reg          <= 8'd0;
-      rem_reg          <= 20'd0;
-      chroma_reg       <= 12'd0;
       chroma_ready_reg <= 3'd0;
       pu_reg           <= 2'd0;
       pu_ready_reg     <= 3'd0;
@@ -473,15 +493,11 @@ module nel_ctu_intra (
       byp_val_reg      <= 6'd0;
       pcm_cidx_reg     <= 2'd0;
       pcm_idx_reg      <= 11'd0;
-      pcm_acc_reg      <= 48'd0;
       pending_reg      <= 1'b0;
     end else begin
       phase_reg        <= phase_next;
       cu_pcm_reg       <= cu_pcm_next;
       prev_reg         <= prev_next;
-      mpm_reg          <= mpm_next;
-      rem_reg          <= rem_next;
-      chroma_reg       <= chroma_next;
       chroma_ready_reg <= chroma_ready_next;
       pu_reg           <= pu_next;
       pu_ready_reg     <= pu_ready_next;
@@ -490,7 +506,6 @@ module nel_ctu_intra (
       byp_val_reg      <= byp_val_next;
       pcm_cidx_reg     <= pcm_cidx_next;
       pcm_idx_reg      <= pcm_idx_next;
-      pcm_acc_reg      <= pcm_acc_next;
       pending_reg      <= pending_next;
     end
   end
@@ -498,6 +513,86 @@ module nel_ctu_intra (
   // Write the coding unit record once its modes are derived, ahead of any transform unit record
   wire [2:0] cu_words = chroma_split ? 3'd3 : 3'd2;
   assign cu_pending = pending_reg;
+  // Capture the mode syntax at the edge of its last bin. Only these registers take the bin in
+  // its cycle, and the mode storage takes it one cycle later.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_mpm_reg    <= 1'b0;
+      late_rem_reg    <= 1'b0;
+      late_chroma_reg <= 1'b0;
+      late_clear_reg  <= 1'b0;
+      late_raw_reg    <= 1'b0;
+    end else begin
+      late_mpm_reg    <= late_mpm;
+      late_rem_reg    <= late_rem;
+      late_chroma_reg <= late_chroma;
+      late_clear_reg  <= enter;
+      late_raw_reg    <= fire && (phase_reg == IP_PCM_RAW);
+    end
+  end
+  always @(posedge clk) begin
+    late_pu_reg     <= pu_reg;
+    late_value_reg  <= late_value;
+    late_sample_reg <= s2_raw;
+    late_first_reg  <= pcm_idx_reg[3:2] == 2'd0;
+  end
+
+  // Add the sample of the previous edge to the sample word pushed there
+  always @(*) begin
+    push_late = 130'd0;
+    if (late_raw_reg) begin
+      if (late_first_reg) begin
+        push_late[1*65+48+:16] = late_sample_reg;
+      end else begin
+        push_late[0*65+48+:16] = late_sample_reg;
+      end
+    end
+  end
+
+  // Apply the late write to the mode derivation and the CU record, cleared at a CU start
+  always @(*) begin
+    mpm_view    = mpm_reg;
+    rem_view    = rem_reg;
+    chroma_view = chroma_reg;
+    if (late_mpm_reg) begin
+      mpm_view[late_pu_reg*2+:2] = late_value_reg[1:0];
+    end
+    if (late_rem_reg) begin
+      rem_view[late_pu_reg*5+:5] = late_value_reg;
+    end
+    if (late_chroma_reg) begin
+      chroma_view[late_pu_reg*3+:3] = late_value_reg[2:0];
+    end
+    if (late_clear_reg) begin
+      mpm_view    = 8'd0;
+      rem_view    = 20'd0;
+      chroma_view = 12'd0;
+    end
+  end
+  // Shift the PCM sample of the previous edge into the accumulator, which the sample words of
+  // this cycle read through the same shift
+  always @(*) begin
+    pcm_acc_view = pcm_acc_reg;
+    if (late_raw_reg) begin
+      pcm_acc_view = {late_sample_reg, pcm_acc_reg[47:16]};
+    end
+  end
+  always @(posedge clk) begin
+    pcm_acc_reg <= pcm_acc_view;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mpm_reg    <= 8'd0;
+      rem_reg    <= 20'd0;
+      chroma_reg <= 12'd0;
+    end else begin
+      mpm_reg    <= mpm_view;
+      rem_reg    <= rem_view;
+      chroma_reg <= chroma_view;
+    end
+  end
+
   assign cu_push = pending_reg && ipm_done && (rec_count <= (chroma_split ? 4'd5 : 4'd6));
   assign cu_push_n = cu_push ? cu_words : 3'd0;
   assign cu_push_data = {{1'b1, word_cu2}, {!chroma_split, word_cu1}, {1'b0, word_cu0}};
