@@ -1,4 +1,5 @@
 // Engine sequencer checkers
+`include "nel_defs.vh"
 
 module nel_eng_seq_chk #(
     parameter int AXI_ADDR_WIDTH = 40
@@ -143,8 +144,21 @@ module nel_eng_chk (
     input logic ctu_rec_valid,
     input logic res_rec_valid,
     input logic owner_res,
-    input logic tb_valid
+    input logic tb_valid,
+    input logic stop,
+    input logic abort,
+    input logic rec_afull,
+    input logic s2_fire,
+    input logic [3:0] s2_op
 );
+
+  int unsigned stop_room;
+
+  // Count the read stop cycles with record room
+  always @(posedge clk) begin
+    if (!rst_n || !stop) stop_room <= 0;
+    else if (!rec_afull) stop_room <= stop_room + 1;
+  end
 
   // The owners share the record FIFO input, which takes one word per cycle
   a_one_writer :
@@ -155,6 +169,19 @@ module nel_eng_chk (
   assert property (@(posedge clk) disable iff (!rst_n) tb_valid |-> owner_res)
   else $error("nel_eng_chk: transform block handed over without nel_res owning S1");
 
+  // A read stop fires no bin and aborts within 31 cycles with record room
+  a_stop_no_bin :
+  assert property (@(posedge clk) disable iff (!rst_n) stop && s2_fire |-> s2_op == `NEL_OP_NONE)
+  else $error("nel_eng_chk: operation %0d fired during a read stop", s2_op);
+
+  a_stop_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |-> stop_room <= 31)
+  else $error("nel_eng_chk: read stop past its bound");
+
+  a_stop_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(stop) |-> abort)
+  else $error("nel_eng_chk: read stop ended without an abort");
+
 endmodule
 
 bind nel_eng nel_eng_chk u_nel_eng_chk (
@@ -163,5 +190,10 @@ bind nel_eng nel_eng_chk u_nel_eng_chk (
     .ctu_rec_valid(ctu_rec_valid),
     .res_rec_valid(res_rec_valid),
     .owner_res    (owner_res),
-    .tb_valid     (tb_valid)
+    .tb_valid     (tb_valid),
+    .stop         (stop),
+    .abort        (abort),
+    .rec_afull    (rec_afull),
+    .s2_fire      (s2_fire),
+    .s2_op        (s2_op)
 );

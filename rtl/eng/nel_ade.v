@@ -10,6 +10,7 @@ module nel_ade (
     input  wire [           2:0] op_n,
     input  wire [           6:0] op_state,
     input  wire                  hold,
+    input  wire                  stop,
     input  wire [           2:0] byp_used,
     input  wire [          31:0] fd_win,
     input  wire [           5:0] fd_bits,
@@ -419,7 +420,8 @@ module nel_ade (
     endcase
   end
 
-  assign fire = go && !err_reg;
+  // Fire only NONE operations while the sequencer stops the bins
+  assign fire = go && !err_reg && !(stop && (op != `NEL_OP_NONE));
   assign fd_take = (fire || (drain && !err_reg)) ? take : 5'd0;
   assign fd_cross = fire && cross_now;
 

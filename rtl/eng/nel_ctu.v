@@ -94,6 +94,7 @@ module nel_ctu #(
     output wire [          63:0] ctu_rec_data,
     output wire                  ctu_rec_last,
     output wire                  ctu_rec_busy,
+    output wire                  cu_rec_wait,
     input  wire                  rec_afull
 );
   /* verilator lint_on UNUSEDPARAM */
@@ -410,6 +411,7 @@ module nel_ctu #(
   wire [2:0] cu_push_n;
   wire [194:0] cu_push_data;
   wire cu_blocks = cu_pending && !cu_push;
+  assign cu_rec_wait = cu_blocks;
 
   // Words still queued after this cycle's one
   wire [3:0] rec_left = rec_count - {3'd0, ctu_rec_valid};

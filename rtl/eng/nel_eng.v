@@ -124,6 +124,9 @@ module nel_eng #(
   wire [17:0] seg_limit_ts;
   wire abort;
   wire halt;
+  wire stop;
+  wire cu_rec_wait;
+  wire owner_request;
   wire ctu_done;
   wire [17:0] ctu_addr_rs;
   wire [17:0] cur_ctu_rs;
@@ -386,6 +389,9 @@ module nel_eng #(
       .res_err_code    (res_err_code),
       .core_err        (core_err),
       .core_err_code   (core_err_code),
+      .stop            (stop),
+      .owner_request   (owner_request),
+      .cu_rec_wait     (cu_rec_wait),
       .own_rec_valid   (own_rec_valid),
       .own_rec_busy    (own_rec_busy),
       .own_rec_kind    (own_rec_kind),
@@ -437,6 +443,7 @@ module nel_eng #(
       .rst_n        (rst_n),
       .abort        (abort),
       .halt         (halt),
+      .stop         (stop),
       .by_valid     (by_valid),
       .by_ready     (by_ready),
       .by_data      (by_data),
@@ -468,10 +475,13 @@ module nel_eng #(
       .cnt_rc_stall (core_rc_stall)
   );
 
+  // Bin request held in S2 during a read stop
+  assign owner_request = (s2_op != `NEL_OP_NONE);
+
   // Count stalls only while a segment runs, since the owner idles with NONE between segments
-  assign cnt_pf_stall = core_pf_stall && seg_running;
-  assign cnt_fd_stall = core_fd_stall && seg_running;
-  assign cnt_rc_stall = core_rc_stall && seg_running;
+  assign cnt_pf_stall  = core_pf_stall && seg_running;
+  assign cnt_fd_stall  = core_fd_stall && seg_running;
+  assign cnt_rc_stall  = core_rc_stall && seg_running;
 
   nel_ctu #(
       .MAX_PIC_WIDTH (MAX_PIC_WIDTH),
@@ -563,6 +573,7 @@ module nel_eng #(
       .ctu_rec_data          (ctu_rec_data),
       .ctu_rec_last          (ctu_rec_last),
       .ctu_rec_busy          (ctu_rec_busy),
+      .cu_rec_wait           (cu_rec_wait),
       .rec_afull             (ctu_rec_hold)
   );
 

@@ -69,6 +69,11 @@ module nel_eng_ctl #(
     input  wire                      core_err,
     input  wire [               7:0] core_err_code,
     output wire                      seg_running,
+    // Read stop
+    output wire                      stop,
+    input  wire                      owner_request,
+    input  wire                      cu_rec_wait,
+    input  wire                      rec_afull,
     // Records
     input  wire                      own_rec_valid,
     input  wire                      own_rec_busy,
@@ -122,6 +127,11 @@ module nel_eng_ctl #(
   localparam [3:0] M_PIC_REC = 4'd12;
   localparam [3:0] M_CLOSE = 4'd13;
   localparam [3:0] M_OPEN = 4'd14;
+  localparam [3:0] M_STOP = 4'd15;
+
+  // Cycles with record room that a read stop waits at most
+  localparam STOP_COUNT_W = 5;
+  localparam [STOP_COUNT_W-1:0] STOP_CYCLES = 5'd31;
 
   // Pictures held
   reg cur_valid_reg;
@@ -180,6 +190,8 @@ module nel_eng_ctl #(
   reg [31:0] bins_next;
   reg [31:0] cycles_reg;
   reg [31:0] cycles_next;
+  reg [STOP_COUNT_W-1:0] stop_count_reg;
+  reg [STOP_COUNT_W-1:0] stop_count_next;
 
   // Error noted this cycle, the first one winning
   reg note_valid;
@@ -259,6 +271,7 @@ module nel_eng_ctl #(
     missing_ts_next = missing_ts_reg;
     bins_next = bins_reg;
     cycles_next = cycles_reg;
+    stop_count_next = {STOP_COUNT_W{1'b0}};
     note_valid = 1'b0;
     note_code = `NEL_ERR_NONE;
     note_rs = NO_CTU;
@@ -401,17 +414,37 @@ module nel_eng_ctl #(
           end
           failed_next = 1'b1;
           expect_next = error_ts + 1'b1;
-          abort_next = 1'b1;
-          flush_next = 1'b1;
-          cancel_push = 1'b1;
           decoding_next = 1'b0;
           head_skip_next = 1'b1;
-          state_next = M_DROP;
+          if (by_err && !bin_error && !pic_fail) begin
+            state_next = M_STOP;
+          end else begin
+            abort_next  = 1'b1;
+            flush_next  = 1'b1;
+            cancel_push = 1'b1;
+            state_next  = M_DROP;
+          end
         end else if (seg_end) begin
           status_next = `NEL_ERR_NONE;
           failed_next = 1'b0;
           expect_next = head_ts + ctu_count_reg;
           state_next  = M_QUIET;
+        end
+      end
+
+      M_STOP: begin
+        // Hold every bin after a read error, but let the owners push the records of the
+        // syntax already decoded. An intra CU record waits for its mode derivation and room in
+        // the coding-tree queue, so abort once the owner asks for a bin with no CU record
+        // waiting, on a bin error, or after a bounded number of cycles with record room.
+        if (bin_error || pic_fail || (owner_request && !cu_rec_wait) ||
+            (stop_count_reg == STOP_CYCLES)) begin
+          abort_next  = 1'b1;
+          flush_next  = 1'b1;
+          cancel_push = 1'b1;
+          state_next  = M_DROP;
+        end else begin
+          stop_count_next = stop_count_reg + {{(STOP_COUNT_W - 1) {1'b0}}, !rec_afull};
         end
       end
 
@@ -583,6 +616,7 @@ module nel_eng_ctl #(
       bins_reg <= 32'd0;
       cycles_reg <= 32'd0;
       abort_reg <= 1'b0;
+      stop_count_reg <= {STOP_COUNT_W{1'b0}};
       feed_drop_reg <= 1'b0;
       seg_start <= 1'b0;
     end else begin
@@ -600,6 +634,7 @@ module nel_eng_ctl #(
       bins_reg <= bins_next;
       cycles_reg <= cycles_next;
       abort_reg <= abort_next;
+      stop_count_reg <= stop_count_next;
       feed_drop_reg <= feed_drop_next;
       seg_start <= seg_start_next;
     end
@@ -657,8 +692,9 @@ module nel_eng_ctl #(
   assign range_phase = (state_reg == M_RANGE) && !pic_fail;
   assign run_phase = (state_reg == M_RUN);
   // Count the bins of the cycle in which a read error arrives, since no bin raised it, but
-  // none of the abort cycle, whose operation was selected before the error was known
-  assign halt = bin_error || abort_reg;
+  // none of the read stop or of the abort cycle
+  assign halt = bin_error || abort_reg || stop;
+  assign stop = (state_reg == M_STOP);
   assign head_skip = head_skip_reg;
   assign seg_go = go;
   assign flush_now = flush_next;

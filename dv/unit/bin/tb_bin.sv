@@ -81,6 +81,7 @@ module tb_bin;
       .rst_n        (rst_n),
       .abort        (abort),
       .halt         (halt),
+      .stop         (1'b0),
       .by_valid     (by_valid),
       .by_ready     (by_ready),
       .by_data      (by_data),

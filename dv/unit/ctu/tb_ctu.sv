@@ -170,6 +170,7 @@ module tb_ctu;
       .ctu_rec_data          (rec_data),
       .ctu_rec_last          (rec_last),
       .ctu_rec_busy          (rec_busy),
+      .cu_rec_wait           (),
       .rec_afull             (rec_afull)
   );
 
