@@ -675,7 +675,10 @@ That operation is not a decoded bin, so the core counts no bin while
 ``halt`` is high. A read error (``by_err`` or ``pic_fail``) is raised by no
 bin, so it does not raise ``halt`` in its own cycle, and the bins of that
 cycle are counted. ``halt`` is also high in the abort cycle, whose operation
-was selected before the error was known. A terminate bin of 1 that fails its landing or
+was selected before the error was known, and during the read stop that
+follows a ``by_err``. In the read stop ``stop`` is high, and ``nel_ade``
+fires only ``NONE`` operations, so the owners can step through their stalls
+but decode no bin. A terminate bin of 1 that fails its landing or
 ``pcm_alignment_zero_bit`` check never fires, because ``nel_ade`` raises
 the error instead, but its value was decoded, so ``nel_ade`` flags it with
 ``fault_bin`` and the core counts it as a terminate bin.
@@ -691,7 +694,10 @@ the error instead, but its value was decoded, so ``nel_ade`` flags it with
      - ``abort`` returns S2 to idle, clears the error and flushes the staging buffer
    * - ``halt``
      - in
-     - a bin error (``seg_err``, ``res_err`` or ``core_err``) in this cycle, or the abort cycle; an operation that fires is not counted
+     - a bin error (``seg_err``, ``res_err`` or ``core_err``) in this cycle, the read stop, or the abort cycle; an operation that fires is not counted
+   * - ``stop``
+     - in
+     - read stop of the sequencer; only ``NONE`` operations fire
    * - ``by_valid``, ``by_ready``, ``by_data[7:0]``, ``by_sub_last``, ``by_seg_last``
      - in, out, in, in, in
      - engine ``nel_nal`` byte stream; ``by_ready`` is low in reset
@@ -1558,7 +1564,7 @@ The sequencer is made of six modules, each with one job.
    * - ``nel_eng_desc``
      - reads the header section through the descriptor stream and parses the picture, tiles and slice segment records and the entry points
    * - ``nel_eng_ctl``
-     - holds the current and pending pictures, runs the segment loop (segment decisions, start, normal end, error abort, picture end) and keeps the picture's first error
+     - holds the current and pending pictures, runs the segment loop (segment decisions, start, normal end, read stop, error abort, picture end) and keeps the picture's first error
    * - ``nel_eng_range``
      - requests each segment's bitstream range, queues the next one ahead, and pushes the substream ends into ``nel_nal_feed``
    * - ``nel_eng_emit``
@@ -1682,10 +1688,30 @@ the words of an unfinished record. Such a record can be waiting there behind
 the coefficient records of the previous transform block, which ``nel_res``
 still writes. The residual and coding-tree records that were complete
 before the error are therefore written ahead of the bad CTU end record, as
-the model writes them. A read error on the bitstream stream (``by_err`` from the
-feed) aborts in the same way with ``AXI_READ``. Its CTU end and slice end
-records carry ``cur_ctu_rs``, but the completion reports the CTU address as
-all ones, because the error is not tied to a CTU.
+the model writes them.
+
+A read error on the bitstream stream (``by_err`` from the feed) ends the
+segment with ``AXI_READ``. The bins of its arrival cycle are counted, and an
+owner can push the record that such a bin completes only later. The intra
+CU record, for example, waits for the mode derivation of ``nel_ctu_ipm``
+and for room in the coding-tree record queue, one or more cycles after the
+CU's last bin, and an abort in that cycle would drop it. The sequencer
+therefore enters a read stop (``M_STOP``) instead of aborting. There
+``stop`` lets the arithmetic decoder fire only ``NONE`` operations and
+``halt`` keeps the bin counters still, so the owners finish the pushes of
+the syntax already decoded and decode nothing more. The stop ends with
+``abort`` and the flushes of any other error when S2 holds an operation
+other than ``NONE`` while ``nel_ctu`` has no CU record waiting
+(``cu_rec_wait`` low), on a bin error, when the picture is given up, or after
+31 cycles in which the record FIFO is not almost full, whichever comes first.
+In normal decoding the stop is never entered, so it changes no cycle there.
+A read error that meets a bin error in its arrival cycle aborts at once with
+the bin error and counts no bin of that cycle. The bound checker of
+``nel_eng`` asserts that no other operation fires during the stop and that
+the stop ends with ``abort`` within its bound. The CTU end and slice end
+records of a read error carry ``cur_ctu_rs`` of the arrival cycle, but the
+completion reports the CTU address as all ones, because the error is not
+tied to a CTU.
 
 The record FIFO (67 bits, 64 entries, ``afull`` with fewer than 8 free) takes
 the owners' words first and the sequencer's items only while no owner
