@@ -14,6 +14,7 @@ module nel_eng_seq_cov (
     input logic       pic_fail,
     input logic       abort,
     input logic       by_err,
+    input logic       stop,
     input logic       bs_rq_valid,
     input logic       bs_rq_ready,
     input logic       bs_fl_req,
@@ -40,6 +41,13 @@ module nel_eng_seq_cov (
 
   c_feed_error :
   cover property (@(posedge clk) disable iff (!rst_n) by_err);
+
+  // Read stop, and one that waits for an owner past its first cycle
+  c_read_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(stop));
+
+  c_read_stop_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) stop ##1 stop);
 
   c_picture_failed :
   cover property (@(posedge clk) disable iff (!rst_n) pic_fail);
