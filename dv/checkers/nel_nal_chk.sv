@@ -101,6 +101,7 @@ module nel_nal_feed_chk #(
     input logic [               7:0] by_data,
     input logic                      by_sub_last,
     input logic                      by_seg_last,
+    input logic                      by_err,
     input logic                      seg_open_reg,
     input logic [               1:0] sub_valid_reg,
     input logic [AXI_ADDR_WIDTH-1:0] raw_reg,
@@ -130,12 +131,20 @@ module nel_nal_feed_chk #(
   a_raw_bound :
   assert property (@(posedge clk) disable iff (!rst_n) seg_open_reg && sub_valid_reg[0] |-> raw_reg <= cur_end);
 
+  // A read error waits until the consumer has taken every byte before a substream end
+  a_err_order :
+  assert property (@(posedge clk) disable iff (!rst_n) by_err |-> !(by_valid && by_sub_last));
+
+  // A read error stays raised until the flush
+  a_err_held :
+  assert property (@(posedge clk) disable iff (!rst_n) by_err && !flush |=> by_err);
+
   // Flush leaves nothing to deliver
   a_flush_empty :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !by_valid && !sub_valid_reg[0]);
 
   a_reset_quiet :
-  assert property (@(posedge clk) past_valid && !$past(rst_n) |-> !by_valid);
+  assert property (@(posedge clk) past_valid && !$past(rst_n) |-> !by_valid && !by_err);
 
 endmodule
 
@@ -185,6 +194,7 @@ bind nel_nal_feed nel_nal_feed_chk #(
     .by_data      (by_data),
     .by_sub_last  (by_sub_last),
     .by_seg_last  (by_seg_last),
+    .by_err       (by_err),
     .seg_open_reg (seg_open_reg),
     .sub_valid_reg(sub_valid_reg),
     .raw_reg      (raw_reg),

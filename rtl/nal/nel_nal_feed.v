@@ -77,6 +77,14 @@ module nel_nal_feed #(
   reg             out_seg_last_reg;
   reg             out_seg_last_next;
 
+  // Read error, raised once the consumer reaches the failed bytes
+  reg             err_seen_reg;
+  reg             err_seen_next;
+  reg             err_reg;
+  reg             err_next;
+  reg             cross_wait_reg;
+  reg             cross_wait_next;
+
   wire [  AW-1:0] cur_end = sub_end_reg[AW-1:0];
   wire            cur_final = sub_final_reg[0];
   wire [     3:0] index0 = raw_reg[3:0];
@@ -89,6 +97,15 @@ module nel_nal_feed #(
   wire            at_end = (raw_reg == cur_end);
   wire            next_is_end = (raw_reg + 1'b1 == cur_end);
   wire            can_emit = !out_valid_reg || by_ready;
+  wire            beat0_err = beat_valid_reg[0] && beat_err_reg[0];
+  wire            beat1_err = beat_valid_reg[1] && beat_err_reg[1];
+  wire            out_ahead = out_valid_reg && (out_sub_last_reg || out_seg_last_reg);
+  wire            err_ahead = cross_wait_reg || out_ahead;
+  wire            ep_split = (index0 == 4'd15) && byte0_ok && byte0_ep && !next_is_end;
+  wire            err_raw = beat0_err || (!discard_reg && ep_split && beat1_err);
+  wire            err_open = seg_open_reg && sub_valid_reg[0] && !drain_reg && !at_end;
+  wire            err_block = err_open && err_raw;
+  wire            err_now = (err_block || err_seen_reg) && !err_ahead;
 
   reg             beat_pop;
   reg             beat_load;
@@ -120,6 +137,9 @@ module nel_nal_feed #(
     out_data_next = out_data_reg;
     out_sub_last_next = out_sub_last_reg;
     out_seg_last_next = out_seg_last_reg;
+    err_seen_next = err_seen_reg;
+    err_next = err_reg || err_now;
+    cross_wait_next = cross_wait_reg;
     beat_pop = 1'b0;
     sub_pop = 1'b0;
     produce = 1'b0;
@@ -135,6 +155,9 @@ module nel_nal_feed #(
       // Discard the rest of a range that outlasted its segment
       if (beat_valid_reg[0]) begin
         beat_pop = 1'b1;
+        if (beat_err_reg[0]) begin
+          err_seen_next = 1'b1;
+        end
         if (beat_last_reg[0] || beat_err_reg[0]) begin
           drain_next = 1'b0;
         end
@@ -162,6 +185,7 @@ module nel_nal_feed #(
           if (!seen_last_reg) begin
             if (beat_valid_reg[0] && (beat_last_reg[0] || beat_err_reg[0])) begin
               beat_pop = 1'b1;
+              err_seen_next = err_seen_reg || beat_err_reg[0];
             end else begin
               drain_next = 1'b1;
             end
@@ -220,6 +244,13 @@ module nel_nal_feed #(
       end
     end
 
+    // Track the consumer across a substream end, since the feed reads ahead into the next one
+    if (out_valid_reg && by_ready && (out_sub_last_reg || out_seg_last_reg)) begin
+      cross_wait_next = 1'b1;
+    end else if (by_ready) begin
+      cross_wait_next = 1'b0;
+    end
+
     // Advance the substream queue
     if (sub_pop) begin
       sub_valid_next = {1'b0, sub_valid_reg[1]};
@@ -270,6 +301,7 @@ module nel_nal_feed #(
       discard_next = sub_valid_reg[0];
       hold_valid_next = 1'b0;
       out_valid_next = 1'b0;
+      cross_wait_next = 1'b0;
     end
 
     // Drop everything for an abort
@@ -281,6 +313,9 @@ module nel_nal_feed #(
       discard_next = 1'b0;
       hold_valid_next = 1'b0;
       out_valid_next = 1'b0;
+      err_seen_next = 1'b0;
+      err_next = 1'b0;
+      cross_wait_next = 1'b0;
     end
   end
 
@@ -300,6 +335,9 @@ module nel_nal_feed #(
       hist_reg <= 2'b00;
       hold_valid_reg <= 1'b0;
       out_valid_reg <= 1'b0;
+      err_seen_reg <= 1'b0;
+      err_reg <= 1'b0;
+      cross_wait_reg <= 1'b0;
     end else begin
       sub_valid_reg <= sub_valid_next;
       beat_valid_reg <= beat_valid_next;
@@ -312,6 +350,9 @@ module nel_nal_feed #(
       hist_reg <= hist_next;
       hold_valid_reg <= hold_valid_next;
       out_valid_reg <= out_valid_next;
+      err_seen_reg <= err_seen_next;
+      err_reg <= err_next;
+      cross_wait_reg <= cross_wait_next;
     end
   end
 
@@ -332,6 +373,6 @@ module nel_nal_feed #(
   assign by_data = out_data_reg;
   assign by_sub_last = out_sub_last_reg;
   assign by_seg_last = out_seg_last_reg;
-  assign by_err = (beat_valid_reg[0] && beat_err_reg[0]) || (beat_valid_reg[1] && beat_err_reg[1]);
+  assign by_err = err_reg || err_now;
 
 endmodule
