@@ -158,7 +158,8 @@ ENG_MODEL_ERRORS := \
 # reaches the engine at a different bin of the picture each time, a few percent of them in the
 # cycle in which a sub-block closes. A list such as @46:60 names the beats instead. Beats 46 and 60
 # of slices6 abort the segment while the residual unit holds a sub-block for its range check and
-# the record writer still writes that sub-block's record.
+# the record writer still writes that sub-block's record. Beats 120 and 121 of tsrc64_444b8_q22
+# fail in the second picture's range while the first picture still decodes its last bytes.
 ENG_MODEL_BS_ERRORS := \
   tsrc64_bs~tsrc64_q22~40 \
   slices6_bs~slices6~40 \
@@ -168,7 +169,8 @@ ENG_MODEL_BS_ERRORS := \
   pcm16b10_bs~pcm16b10~20 \
   inter32_bs~inter32~15 \
   tsrc64_444b8_bs~tsrc64_444b8_q22~15 \
-  slices6_hold~slices6~@46:60
+  slices6_hold~slices6~@46:60 \
+  tsrc64_444b8_ahead~tsrc64_444b8_q22~@120:121
 
 # 4:2:2 and 4:4:4 natural streams at 8, 10 and 12 bits, in the same fields
 ENG_MODEL_NATURAL += \
