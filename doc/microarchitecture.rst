@@ -268,8 +268,9 @@ falls just after an emulation-prevention byte ends at the RBSP byte before
 it. ``flush`` (one cycle) drops all state for an abort. The emulation
 detector keeps its zero count across substream boundaries and starts each
 segment with a count of zero, because the byte before the slice data is
-never zero. ``by_err`` is high while a beat marked ``rd_err`` waits in the
-feed, which then delivers nothing more until ``flush``. The ends pushed by
+never zero. ``by_err`` is raised when the feed needs a byte of a beat marked
+``rd_err`` for the substream that the consumer decodes, and it stays high
+until ``flush``. The feed delivers no byte of the failed beat or after it. The ends pushed by
 the sequencer are clamped to the NAL end, and each segment's range must
 start at its first substream's ``sub_start``.
 
@@ -1595,6 +1596,32 @@ keeps the bytes of the segment queued behind it. The sequencer gives
 ``drop`` at every normal segment end, because ``cabac_zero_words`` and any
 bytes that ``nel_bin`` did not read are still in the feed.
 
+The feed reads ahead of ``nel_feed``. After the byte marked ``by_sub_last``
+it goes on into the next substream, or into the range of the next segment,
+while ``nel_feed`` still decodes the previous substream. A read error is
+raised in byte order. A failed beat met while reading ahead raises
+``by_err`` only once the consumer has crossed, that is, once that byte was
+accepted and ``by_ready`` was seen high again (``cross_wait_reg``), or after
+``drop`` or ``flush``. The segment still decoding therefore ends normally,
+and the error is charged to the segment and picture whose bytes are in the
+failed beat. A failed beat that the close of a segment or the drain of its
+range passes over is kept in ``err_seen_reg`` and raised in the same way.
+The bound checker of ``nel_nal_feed`` asserts that ``by_err`` never rises
+while a byte with ``by_sub_last`` waits at the output and that it stays
+high until ``flush``.
+
+A failed beat can also hold only bytes that ``drop`` discards after the
+segment has ended, so no segment needs them. The fetch stream delivers
+nothing after an error response until it is flushed, so the feed cannot go
+past such a beat. It raises ``by_err`` after the ``drop``, and the next
+segment to start stops with ``AXI_READ`` before its first bin. When that
+segment belongs to the same picture, the picture completes with
+``AXI_READ`` as the specification requires. When it is the first segment of
+the next picture, the error is charged to that picture instead, and when
+no segment follows, no picture of the job takes it. The engine test
+attributes the error to the picture whose access unit holds the failed
+range, so the design and the test disagree in these two cases.
+
 Sequencer internals
 -------------------
 
@@ -1827,7 +1854,11 @@ the engine at a different bin each time. Two more runs (``slices6_hold``)
 answer beats 46 and 60 of the six-slice stream. Their errors abort the
 segment while the residual unit holds a sub-block for its range check and
 the record writer is still writing that sub-block's record, which the cover
-point ``c_abort_in_hold`` of the residual checker counts. The test
+point ``c_abort_in_hold`` of the residual checker counts. Two further runs
+(``tsrc64_444b8_ahead``) answer beats 120 and 121 of the 4:4:4 stream,
+which lie in the range of its second picture while the first picture still
+decodes its last bytes, so the feed must hold the error until the first
+picture has ended. The test
 attributes the error to the picture whose access unit holds the failed
 range, which must complete
 with ``AXI_READ``. The segment whose slice end record carries ``AXI_READ``
