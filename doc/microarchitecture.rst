@@ -270,9 +270,9 @@ detector keeps its zero count across substream boundaries and starts each
 segment with a count of zero, because the byte before the slice data is
 never zero. ``by_err`` is raised when the feed needs a byte of a beat marked
 ``rd_err`` for the substream that the consumer decodes, and it stays high
-until ``flush``. The feed delivers no byte of the failed beat or after it. The ends pushed by
-the sequencer are clamped to the NAL end, and each segment's range must
-start at its first substream's ``sub_start``.
+until ``flush``. The feed delivers no byte of the failed beat or after it.
+The ends pushed by the sequencer are clamped to the NAL end, and each
+segment's range must start at its first substream's ``sub_start``.
 
 Command path internals
 ======================
@@ -1617,10 +1617,10 @@ past such a beat. It raises ``by_err`` after the ``drop``, and the next
 segment to start stops with ``AXI_READ`` before its first bin. When that
 segment belongs to the same picture, the picture completes with
 ``AXI_READ`` as the specification requires. When it is the first segment of
-the next picture, the error is charged to that picture instead, and when
-no segment follows, no picture of the job takes it. The engine test
-attributes the error to the picture whose access unit holds the failed
-range, so the design and the test disagree in these two cases.
+a later picture, including one dispatched after the engine went idle, the
+error is charged to that picture instead. The engine test attributes the
+error to the picture whose access unit holds the failed range, so the
+design and the test disagree in that case.
 
 Sequencer internals
 -------------------
