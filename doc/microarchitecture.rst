@@ -1043,7 +1043,8 @@ contents leave out only the signs decided in that earlier cycle. A record can
 start in the cycle after its close only when its sub-block ended without a
 ``coeff_abs_level_remaining`` (otherwise its last level is written in that
 cycle and the start waits), and such a sub-block has no level that can be
-out of range. Each value word is formed in the cycle before it is written.
+out of range. Each value word is formed in the cycle before it is written,
+from slot ranks that are stored beside the significance map when it is loaded.
 Every record word leaves in the same cycle as before, so ``res_rec_busy``
 and the stalls are unchanged. A checker bound into ``nel_res_rec`` compares
 the registered range check and parity with the bank as it stands at every

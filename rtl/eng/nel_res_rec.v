@@ -48,6 +48,7 @@ module nel_res_rec (
 
   localparam SLOTS = 16;
   localparam ABS_W = 16;
+  localparam RANK_W = 4;
   localparam [1:0] W_IDLE = 2'd0;
   localparam [1:0] W_VAL = 2'd1;
   localparam [1:0] W_ERR = 2'd2;
@@ -62,6 +63,7 @@ module nel_res_rec (
   reg [2*SLOTS*ABS_W-1:0] abs_reg, abs_next;
   reg [1:0] closed_reg, closed_next;
   reg [31:0] sig_reg, sig_next;
+  reg [2*SLOTS*RANK_W-1:0] rank_reg, rank_next;
   reg [9:0] nsig_reg, nsig_next;
   reg [5:0] xs_reg, xs_next;
   reg [5:0] ys_reg, ys_next;
@@ -131,6 +133,8 @@ module nel_res_rec (
   wire [15:0] rd_g2 = rbank_reg ? g2_reg[31:16] : g2_reg[15:0];
   wire [15:0] rd_sign_bank = rbank_reg ? sign_reg[31:16] : sign_reg[15:0];
   wire [15:0] rd_rem = rbank_reg ? rem_reg[31:16] : rem_reg[15:0];
+  wire [SLOTS*RANK_W-1:0] rd_rank = rbank_reg ? rank_reg[2*SLOTS*RANK_W-1:SLOTS*RANK_W] :
+      rank_reg[SLOTS*RANK_W-1:0];
   wire [SLOTS*ABS_W-1:0] rd_abs = rbank_reg ? abs_reg[2*SLOTS*ABS_W-1:SLOTS*ABS_W] :
       abs_reg[SLOTS*ABS_W-1:0];
   reg [1:0] rd_words;
@@ -153,45 +157,72 @@ module nel_res_rec (
     end
   end
 
-  // Form the levels and ranks of the read bank
-  reg [SLOTS*ABS_W-1:0] level_abs;
+  // Form both signed levels of each slot of the read bank
+  reg [SLOTS*ABS_W-1:0] level_pos;
+  reg [SLOTS*ABS_W-1:0] level_neg;
   reg [15:0] neg_now;
-  reg [4:0] rank[0:SLOTS-1];
   integer r;
   always @(*) begin
     for (r = 0; r < SLOTS; r = r + 1) begin
       if (rd_rem[r]) begin
-        level_abs[r*ABS_W+:ABS_W] = rd_abs[r*ABS_W+:ABS_W];
+        level_pos[r*ABS_W+:ABS_W] = rd_abs[r*ABS_W+:ABS_W];
+        level_neg[r*ABS_W+:ABS_W] = ~rd_abs[r*ABS_W+:ABS_W] + 16'd1;
       end else begin
-        level_abs[r*ABS_W+:ABS_W] = 16'd1 + {15'd0, rd_g1[r]} + {15'd0, rd_g2[r]};
+        level_pos[r*ABS_W+:ABS_W] = 16'd1 + {15'd0, rd_g1[r]} + {15'd0, rd_g2[r]};
+        level_neg[r*ABS_W+:ABS_W] = 16'hffff - {15'd0, rd_g1[r]} - {15'd0, rd_g2[r]};
       end
       neg_now[r] = rd_sign[r] ^ (rd_hidden && parity_reg && (rd_first == r[3:0]));
     end
-    rank[0] = 5'd0;
-    for (r = 1; r < SLOTS; r = r + 1) begin
-      rank[r] = rank[r-1] + {4'd0, rd_sig[r-1]};
+  end
+
+  // Select the four values of the next word, the first one in the header cycle. The ranks
+  // of the significant slots are distinct, so at most one slot matches each value and its
+  // signed level can be picked directly.
+  wire [1:0] value_index = (state_reg == W_VAL) ? word_reg + 2'd1 : 2'd0;
+  wire [15:0] value_neg = (state_reg == W_VAL) ? neg_reg : neg_now;
+  reg [SLOTS*ABS_W-1:0] level_signed;
+  reg [63:0] value_word;
+  reg [RANK_W-1:0] slot_rank;
+  integer q;
+  always @(*) begin
+    for (r = 0; r < SLOTS; r = r + 1) begin
+      level_signed[r*ABS_W+:ABS_W] = value_neg[r] ? level_neg[r*ABS_W+:ABS_W] :
+          level_pos[r*ABS_W+:ABS_W];
+    end
+    value_word = 64'd0;
+    for (q = 0; q < 4; q = q + 1) begin
+      for (r = 0; r < SLOTS; r = r + 1) begin
+        slot_rank = rd_rank[r*RANK_W+:RANK_W];
+        if (rd_sig[r] && (slot_rank == {value_index, q[1:0]})) begin
+          value_word[q*16+:16] = value_word[q*16+:16] | level_signed[r*ABS_W+:ABS_W];
+        end
+      end
     end
   end
 
-  // Select the four values of the next word, the first one in the header cycle
-  wire [1:0] value_index = (state_reg == W_VAL) ? word_reg + 2'd1 : 2'd0;
-  wire [15:0] value_neg = (state_reg == W_VAL) ? neg_reg : neg_now;
-  reg [63:0] value_word;
-  reg [ABS_W-1:0] pick_abs;
-  reg pick_neg;
-  integer q;
+  // Rank the significant slots of the closing sub-block, stored with its map. Each rank
+  // adds the counts of aligned blocks below the slot, so the sum is a tree, not a chain.
+  reg [8*2-1:0] pair_count;
+  reg [4*3-1:0] quad_count;
+  reg [RANK_W-1:0] octet_count;
+  reg [SLOTS*RANK_W-1:0] close_rank;
+  reg [RANK_W-1:0] rank_sum;
+  integer c;
   always @(*) begin
-    value_word = 64'd0;
-    for (q = 0; q < 4; q = q + 1) begin
-      pick_abs = {ABS_W{1'b0}};
-      pick_neg = 1'b0;
-      for (r = 0; r < SLOTS; r = r + 1) begin
-        if (rd_sig[r] && (rank[r] == {1'b0, value_index, q[1:0]})) begin
-          pick_abs = pick_abs | level_abs[r*ABS_W+:ABS_W];
-          pick_neg = pick_neg | value_neg[r];
-        end
-      end
-      value_word[q*16+:16] = pick_neg ? (~pick_abs + 16'd1) : pick_abs;
+    for (c = 0; c < 8; c = c + 1) begin
+      pair_count[c*2+:2] = {1'b0, close_sig[2*c]} + {1'b0, close_sig[2*c+1]};
+    end
+    for (c = 0; c < 4; c = c + 1) begin
+      quad_count[c*3+:3] = {1'b0, pair_count[4*c+:2]} + {1'b0, pair_count[4*c+2+:2]};
+    end
+    octet_count = {1'b0, quad_count[0+:3]} + {1'b0, quad_count[3+:3]};
+    for (c = 0; c < SLOTS; c = c + 1) begin
+      rank_sum = {RANK_W{1'b0}};
+      if (c[3]) rank_sum = rank_sum + octet_count;
+      if (c[2]) rank_sum = rank_sum + {1'b0, quad_count[((c>>2)-1)*3+:3]};
+      if (c[1]) rank_sum = rank_sum + {2'b0, pair_count[((c>>1)-1)*2+:2]};
+      if (c[0]) rank_sum = rank_sum + {3'b0, close_sig[c-1]};
+      close_rank[c*RANK_W+:RANK_W] = rank_sum;
     end
   end
 
@@ -259,6 +290,7 @@ module nel_res_rec (
     abs_next = abs_reg;
     closed_next = closed_reg;
     sig_next = sig_reg;
+    rank_next = rank_reg;
     nsig_next = nsig_reg;
     xs_next = xs_reg;
     ys_next = ys_reg;
@@ -287,6 +319,7 @@ module nel_res_rec (
     closed_next = closed_next | close_reg;
     if (close_load) begin
       sig_next[wbank*16+:16] = close_sig;
+      rank_next[wbank*SLOTS*RANK_W+:SLOTS*RANK_W] = close_rank;
       nsig_next[wbank*5+:5] = close_nsig;
       xs_next[wbank*3+:3] = close_xs;
       ys_next[wbank*3+:3] = close_ys;
@@ -415,6 +448,7 @@ module nel_res_rec (
     edge_reg <= edge_next;
     abs_reg <= abs_next;
     sig_reg <= sig_next;
+    rank_reg <= rank_next;
     nsig_reg <= nsig_next;
     xs_reg <= xs_next;
     ys_reg <= ys_next;
