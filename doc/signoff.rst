@@ -121,7 +121,7 @@ is the quick way to the small build's slack estimate
 Results
 =======
 
-Every figure below holds for the RTL of revision ``669e0d3``, which later
+Every figure below holds for the RTL of revision ``0fd6663``, which later
 revisions have not changed. The synthesis and gate-level figures were
 measured on it, and each layout row names the revision of its run, at which
 the unit's RTL was the same. Slack is in ps
@@ -143,31 +143,34 @@ Full design
      - slack at 450 MHz
    * - ``make synth``
      - ``nel_top_large``
-     - 494,265
-     - 115,575.5
-     - -66
-     - -33
+     - 497,444
+     - 116,352.4
+     - 15
+     - 48
    * - ``make gate_netlist``
      - ``nel_top_small``
-     - 190,079
-     - 70,958.3
-     - 16
-     - 49
+     - 185,996
+     - 70,803.1
+     - 3
+     - 36
 
-The small build meets 450 MHz with more than the 33 ps to spare that is
-asked of it, and its latest path runs in the header path, from the SPS
-parser's state register to the write data of an SPS store macro. The large
-build misses the 33 ps asked by 66 ps, so by this estimate it misses
-450 MHz by 33 ps. Its latest path runs from the byte feed's offset register
-(``u_feed.off_reg``) through the regular decision to the enable of the
-above ``cu_skip_flag`` storage of the coding tree
-(``u_nbr.above_skip_reg``). Synthesis of the RTL before the handoff change
-of the coding tree missed by 90 ps instead, with its latest path from the
-residual record bank register to the sequencer's record emitter. Release
-1.0 met the margin with 12 ps to spare. The estimate of either build moves
-by some tens of ps when any RTL changes, because synthesis draws its cells
-anew, and the paths that miss differ between the two runs. The margin of
-the bin loop itself is measured apart (below).
+Both builds meet 450 MHz with more than the 33 ps asked. The latest path
+of the large build runs from the coding tree's quadtree size register
+(``u_ctl.q_log2_reg``) through the candidate's context index to
+``s2_state_reg``, a path of S1. The latest path of the small build runs in
+the header path (from the scaling-list parser's state register to the write data of an SPS store macro).
+
+On the RTL before the decided bin was taken off the owners' storage
+(``669e0d3``), the large build missed the 33 ps asked by 66 ps, with its
+latest path from the byte feed's offset register through the regular
+decision to the coding tree's above ``cu_skip_flag`` storage. Runs on
+intermediate revisions of the change gave 7 ps beyond the margin, then 14
+and 17 ps short of it, each with another latest path (the residual record
+writer's value word, then the intra mode derivation), before the record
+writer took its slot ranks from registers. The estimate of either build
+moves by some tens of ps when any RTL changes, because synthesis draws its
+cells anew, so a figure holds for its own revision only. The margin of the
+bin loop itself is measured apart (below).
 
 Bin loop
 --------
@@ -255,126 +258,188 @@ below the estimate. The lines tell which paths from the decoder are the
 deepest, not how much they keep. ``make synth`` times its written netlist
 again for them.
 
-The figures below are the current ones, measured on the RTL of revision
-``669e0d3``, in which the decided bin still drives storage that the next
-candidates do not read.
+The figures below were measured on the RTL of revision ``0fd6663``. The
+row before it comes from ``669e0d3``, on which the decided bin still drove
+storage that the next candidates do not read.
 
 .. list-table::
    :header-rows: 1
 
    * - target
+     - revision
      - registers with the margin
      - margin
      - cells
      - area
      - slack (estimate)
    * - ``make synth_paths``
+     - ``669e0d3``
      - S2 registers of the large build (88) and the decided-bin group
        (22,368 bits)
      - 100 and 100
      - 514,665
      - 117,159.5
      - 93
+   * - ``make synth_paths``
+     - ``0fd6663``
+     - S2 registers of the large build (88) and the decided-bin group
+       (16,566 bits)
+     - 100 and 100
+     - 517,239
+     - 117,883.7
+     - 6
    * - ``make synth_paths PATHS_MARGIN=400``, S2 registers alone
+     - ``18d1599``
      - S2 registers of the large build (88)
      - 400
      - 503,911
      - 116,079.6
      - 55
 
-The first run meets the clock with 93 ps beyond both margins, so every path
-into the S2 registers, and every path from the decoder's registers into an
-owner register, has at least 100 ps to spare at 450 MHz by the estimate. Its
-latest path runs from the transform tree's ``t_log2_reg`` through the
-candidate's context index to ``s2_state_reg``. The second row comes from
-release 1.0 (``18d1599``), when ``make synth_paths`` asked for the S2 margin
-alone, and was not repeated.
+Both runs of ``make synth_paths`` meet the clock beyond both margins, so
+every path into the S2 registers, and every path from the decoder's
+registers into an owner register, has at least 100 ps to spare at 450 MHz
+by the estimate. On ``0fd6663`` the latest path runs from the coding tree's
+``log2_ctb_reg`` through the candidate's context index to
+``s2_state_reg``. The third row comes from release 1.0, when ``make
+synth_paths`` asked for the S2 margin alone, and was not repeated.
 
-The decided-bin group of the first run holds 221 registers and 5,592 bits of
-each engine. The line buffer of the coding tree (``u_nbr.u_line``, 3,072
-bits in flip-flops) is over half of it. The fire of S2, which enables most of
-these registers, depends on the decision of a terminate bin and, near the end
-of the slice data, on the shift of a regular bin, so the group reaches well
-beyond the storage that takes the bin itself.
+The decided-bin group holds 222 registers and about 4,140 bits of each engine on
+``0fd6663``, against 221 registers and 5,592 bits on ``669e0d3``. The wide
+record and syntax storage of the coding tree and the residual record banks
+left it (the PU words, the record queue words, the intra modes, the SAO
+fields and the bank levels). Their registers that are left are the phases,
+counters and late-write strobes, which the next candidates read or which
+carry the bin for one cycle. The line buffer of the coding tree
+(``u_nbr.u_line``, 3,072 bits in flip-flops) is still in it, and so are the
+other registers that the fire of S2 enables. The fire depends on the
+decision of a terminate bin and, near the end of the slice data, on the
+shift of a regular bin, so the group reaches beyond the storage that takes
+the bin itself. Every path into the group keeps the 100 ps asked.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - registers
-     - bits per engine
+     - registers (``669e0d3``)
+     - bits per engine (``669e0d3``)
+     - registers (``0fd6663``)
+     - bits per engine (``0fd6663``)
    * - ``u_ctu.u_ctl``
      - 24
      - 51
+     - 25
+     - 52
    * - ``u_ctu.u_intra``
      - 16
      - 130
+     - 19
+     - 68
    * - ``u_ctu.u_intra.u_ipm``
      - 6
      - 244
+     - 3
+     - 5
    * - ``u_ctu.u_nbr``
      - 5
      - 72
+     - 6
+     - 51
    * - ``u_ctu.u_nbr.u_line``
+     - 2
+     - 3,096
      - 2
      - 3,096
    * - ``u_ctu.u_pu``
      - 21
      - 471
+     - 22
+     - 82
    * - ``u_ctu.u_rec``
      - 4
      - 531
+     - 4
+     - 14
    * - ``u_ctu.u_sao``
      - 15
      - 121
+     - 18
+     - 38
    * - ``u_ctu.u_tt``
      - 28
      - 92
+     - 29
+     - 98
    * - ``u_ctu.u_walk``
+     - 11
+     - 121
      - 11
      - 121
    * - ``u_res``
      - 13
      - 38
+     - 13
+     - 38
    * - ``u_res.u_byp``
+     - 11
+     - 54
      - 11
      - 54
    * - ``u_res.u_byp.u_level``
      - 22
      - 83
+     - 22
+     - 83
    * - ``u_res.u_byp.u_suffix``
      - 3
      - 84
+     - 3
+     - 93
    * - ``u_res.u_rec``
      - 13
      - 170
+     - 7
+     - 14
    * - ``u_res.u_sig``
      - 27
      - 234
+     - 27
+     - 234
 
-The three worst paths from the decoder's registers in the first run all end
-in the bypass decoding of the residual coding. The summary of ``make synth``
-did not yet list these paths when its figures above were measured.
+The summaries of ``make synth`` and ``make synth_paths`` list the three
+paths from the decoder's registers that synthesis times as the deepest. On
+``0fd6663`` they end in the bypass suffix lengths of the residual coding
+(``u_res.u_byp.u_suffix.length_at``) and in ``u_ctu.u_pu.byp_val_reg``.
+Their slack by path, some -600 ps, comes from ideal clocks and no repair of
+large fan-outs and says nothing of the margin they keep. Layout gives the
+figures instead. The corner timing of ``make pnr`` reports the three worst
+setup paths from the decoder's range, offset and multiple registers and the
+byte feed's offset register at the WC corner of the routed unit. In the
+routed engine they end in the coding tree's record queue:
 
 .. list-table::
    :header-rows: 1
 
-   * - engine
+   * - unit
      - start
      - end
-     - slack by path (ideal clocks, no repair)
-   * - 2
-     - ``u_ade.offset_reg[5]``
-     - ``u_res.u_byp.rice_hot_reg[2]``
-     - -1051.8
-   * - 2
-     - ``u_ade.offset_reg[5]``
-     - ``u_res.u_byp.rice_hot_reg[3]``
-     - -1050.6
-   * - 2
-     - ``u_ade.offset_reg[1]``
-     - ``u_res.u_byp.u_suffix.length_at[3][3]``
-     - -1028.3
+     - WC setup slack
+   * - ``nel_eng``
+     - ``u_bin.u_feed.off_reg[1]``
+     - ``u_ctu.u_rec.open_reg[0]``
+     - 191.8
+   * - ``nel_eng``
+     - ``u_bin.u_feed.off_reg[1]``
+     - ``u_ctu.u_rec.open_reg[3]``
+     - 198.7
+   * - ``nel_eng``
+     - ``u_bin.u_feed.off_reg[1]``
+     - ``u_ctu.u_rec.open_reg[2]``
+     - 200.6
+   * - ``nel_bin``
+     - ``u_feed.off_reg[2]``
+     - ``s2_byp_bits[0]`` (port)
+     - 229.0
 
 With 400 ps asked of the S2 registers at release 1.0, the latest paths of
 the large build all ended in the S2 state register, and their slack at the
@@ -415,12 +480,13 @@ Layout units
 ------------
 
 Each row comes from ``make pnr_UNIT``, the target that ``make pnr`` runs for
-each unit, and every unit passes. The five units whose RTL changed for 4:2:2
-and 4:4:4 (``nel_bin``, ``nel_res``, ``nel_ctu``, ``nel_hdr`` and
-``nel_eng``) were laid out again at ``669e0d3``, whose RTL is the RTL of this
-revision. The other units keep the rows of the revisions named. The only
-file they read that changed since is ``rtl/include/nel_defs.vh``, whose new
-context count and context name they do not use.
+each unit, and every unit passes. The four units whose RTL changed when the
+decided bin was taken off the owners' storage and the read-error path was
+mended (``nel_bin``, ``nel_res``, ``nel_ctu`` and ``nel_eng``) were laid out
+again, at ``d3e8054`` or ``0fd6663``, whose RTL of those units is the RTL of
+this revision. The other units keep the rows of the revisions named, and
+their RTL has not changed since, except ``rtl/include/nel_defs.vh``, whose
+new context count and context name they do not use.
 
 .. list-table::
    :header-rows: 1
@@ -465,14 +531,14 @@ context count and context name they do not use.
      - equivalent, x as don't-care
      - passed
    * - ``nel_bin``
-     - ``669e0d3``
-     - 19,372
+     - ``d3e8054``
+     - 18,889
      - 0
-     - 2,619.2
-     - 277.2
-     - 54.3
-     - 780.0
-     - 13.8
+     - 2,623.0
+     - 204.7
+     - 49.7
+     - 722.7
+     - 11.8
      - 0
      - 0
      - equivalent, x as don't-care
@@ -504,27 +570,27 @@ context count and context name they do not use.
      - equivalent, x as don't-care
      - passed
    * - ``nel_res``
-     - ``669e0d3``
-     - 17,418
+     - ``0fd6663``
+     - 19,027
      - 0
-     - 1,961.9
-     - 193.1
-     - 48.2
-     - 544.9
-     - 10.7
+     - 2,136.8
+     - 226.1
+     - 51.0
+     - 559.3
+     - 12.4
      - 0
      - 0
      - equivalent, x as don't-care
      - passed
    * - ``nel_ctu``
-     - ``669e0d3``
-     - 24,691
+     - ``d3e8054``
+     - 25,278
      - 0
-     - 3,065.6
-     - 138.1
-     - 54.8
+     - 3,195.4
+     - 135.4
+     - 46.7
      - 519.1
-     - 14.0
+     - 10.1
      - 0
      - 0
      - equivalent, x as don't-care
@@ -556,14 +622,14 @@ context count and context name they do not use.
      - equivalent, x free
      - passed
    * - ``nel_eng``
-     - ``669e0d3``
-     - 88,503
+     - ``0fd6663``
+     - 93,048
      - 2
-     - 11,765.3
-     - 184.6
-     - 45.1
-     - 695.5
-     - 7.8
+     - 12,219.4
+     - 122.6
+     - 49.3
+     - 550.6
+     - 9.9
      - 0
      - 0
      - equivalent, x as don't-care
@@ -572,8 +638,8 @@ context count and context name they do not use.
 Gate level
 ----------
 
-The small build's netlist holds 190,079 cells (43,285 registers, area
-70,958.3) and meets the clock with 16 ps to spare beyond the 33 ps asked.
+The small build's netlist holds 185,996 cells (43,843 registers, area
+70,803.1) and meets the clock with 3 ps to spare beyond the 33 ps asked.
 
 .. list-table::
    :header-rows: 1
@@ -589,7 +655,7 @@ The small build's netlist holds 190,079 cells (43,285 registers, area
      - 39 passed, 0 failed
    * - ``make gate_natural``
      - top-level test ``natural`` on the set ``gate``, 760 record words compared with the model
-     - 13564 passed, 0 failed
+     - 13565 passed, 0 failed
 
 Not run
 =======
