@@ -1186,8 +1186,13 @@ replays draw the same stimulus up to the abort. Nothing fires in the abort
 cycle, and in some runs nothing fires in the cycle before it either, as
 after an ``OVERRUN``. The words written after the abort must be exactly the
 records of the sub-blocks whose last bin fired before the abort cycle, and
-``res_rec_busy`` must stay high until their last word. ``make
-test_res_wrap`` decodes 4x4 blocks with a ``coeff_abs_level_remaining``
+``res_rec_busy`` must stay high until their last word. The same test also
+decodes error-free generated blocks of every kind and aborts in the cycle
+before the closing bin of every coded sub-block, in the cycle of that bin,
+and in the cycle after it, which is where the abort of a read error that
+arrives with the closing bin falls. Only the last keeps the sub-block's
+record.
+``make test_res_wrap`` decodes 4x4 blocks with a ``coeff_abs_level_remaining``
 whose prefix is too long for any 16-bit level, so that its level would wrap
 a 32-bit accumulator if it were decoded to the end, at each Rice parameter
 from 0 to 4 and at each start offset within a group of four bypass bins
