@@ -492,11 +492,13 @@ Results
 -------
 
 The last run of ``make coverage`` was part of a ``make ci`` run at revision
-``18d1599`` on eight cores, and took 22 minutes with the default settings,
-most of them in the residual unit's group (``test_res`` alone took 945 s in
-Verilator).
-Every test passed in Verilator, every cover point of the test plan was hit,
-and both figures are above the 90% goal, so the target passed.
+``0fd6663`` on eight cores, and took 20 minutes with the default settings.
+The residual tests now run as groups of their own beside the others, and
+``test_res`` alone still takes about 1,000 s in Verilator. Every test passed
+in Verilator. The report of that run failed on one exclusion of
+``nel_ade.v`` whose line had moved by one, and it passed once the exclusion
+named the new line (``make coverage_report`` on the same data). Every cover
+point of the test plan was hit, and both figures are above the 90% goal.
 
 .. list-table::
    :header-rows: 1
@@ -505,10 +507,10 @@ and both figures are above the 90% goal, so the target passed.
      - lines
      - branches
    * - ``rtl/``
-     - 98.43% (5909/6003)
-     - 93.98% (2857/3040)
+     - 98.51% (6031/6122)
+     - 94.16% (2981/3166)
 
-321 of the 321 cover points were hit, including the stream cover points of
+327 of the 327 cover points were hit, including the stream cover points of
 the random top-level tests. In the header path the missed branches are
 mostly the arms in which an element of a PPS or of a short-term set waits
 for bytes, the arms of an element error that is not a cut, and an
