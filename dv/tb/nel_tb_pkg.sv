@@ -1197,191 +1197,29 @@ package nel_tb_pkg;
       compared_jobs++;
     endfunction
 
-    // First-word offsets of the records of a word list
-    static function void record_heads(logic [63:0] words[$], ref int heads[$]);
-      int at = 0;
-      heads.delete();
-      while (at < words.size()) begin
-        heads.push_back(at);
-        at += int'(words[at][19:8]) + 1;
-      end
-    endfunction
-
-    // Words of record r of a word list, as one string for comparison
-    static function string record_text(logic [63:0] words[$], int heads[$], int r);
-      string text = "";
-      int last = (r + 1 < heads.size()) ? heads[r+1] : words.size();
-      for (int w = heads[r]; w < last; w++) text = {text, $sformatf("%016h ", words[w])};
-      return text;
-    endfunction
-
-    // Segments stopped by a bitstream read error, and those stopped where the sub-block closed
-    int unsigned read_stops;
-    int unsigned read_stops_at_close;
-
-    // A bitstream read error stops the segment being decoded. Its earlier segments keep the model's
-    // records, and a later segment is decoded as in the model or decodes no CTU. In the stopped
-    // segment every record completed by the bins counted is written and no other one, so with N
-    // its bins (CPL_BINS less the model's bins of the other segments decoded), N is at least the
-    // model's count at the last coefficient record written and below that at the first one not
-    // written.
+    // Judge a segment stopped by a bitstream read error against the model (nel_record_pkg)
     function void check_read_stop(nel_job job, nel_completion done);
-      logic [63:0] got[$];
-      logic [63:0] exp[$];
-      int got_heads[$];
-      int exp_heads[$];
-      int stop = -1;
-      int segment = -1;
-      int got_prev = -1;
-      int exp_prev = -1;
-      int exp_end = -1;
-      int prefix = 0;
-      int extra = 0;
-      int coded = 0;
-      int decoded_later = 0;
-      int coef_written = 0;
-      int coef_total = 0;
-      int group;
-      int first_unwritten;
-      longint base = 0;
-      longint counted;
-      longint lower = 0;
-      longint upper;
-      longint general = -1;
-      bit ok;
-
       // The header section is the model's, the CTU section runs to the completion's byte count
       for (int w = 0; w < job.exp_hdr_words; w++)
         check(mem.peek_word(job.rec_addr + 8 * w) === job.exp_words[w], $sformatf(
               "%s: header word %0d is the model's", job.name, w));
+      nel_record_pkg::stop_got.delete();
+      nel_record_pkg::stop_exp.delete();
       for (int a = 8 * job.exp_hdr_words; a + 8 <= done.rec_bytes; a += 8)
-        got.push_back(mem.peek_word(job.rec_addr + a));
-      for (int w = job.exp_hdr_words; w < job.exp_words.size(); w++) exp.push_back(job.exp_words[w]);
-      record_heads(got, got_heads);
-      record_heads(exp, exp_heads);
-      check(exp_heads.size() == job.exp_dates.size() && exp_heads.size() > 0, $sformatf(
-            "%s: the model gives the bin count of each of its %0d CTU-section records, %0d given",
-            job.name, exp_heads.size(), job.exp_dates.size()));
-      if (exp_heads.size() != job.exp_dates.size() || exp_heads.size() == 0) return;
-
-      // The stopped segment ends with a slice end record of status AXI_READ
-      foreach (got_heads[r]) begin
-        logic [63:0] head = got[got_heads[r]];
-        if (stop < 0 && head[7:0] == 8'h17 && head[37:30] == ERR_AXI_READ) begin
-          stop = r;
-          segment = int'(head[29:20]);
-        end
-      end
-      if (stop < 0) begin
+        nel_record_pkg::stop_got.push_back(mem.peek_word(job.rec_addr + a));
+      for (int w = job.exp_hdr_words; w < job.exp_words.size(); w++)
+        nel_record_pkg::stop_exp.push_back(job.exp_words[w]);
+      nel_record_pkg::stop_dates = job.exp_dates;
+      nel_record_pkg::stop_judge(job.name, longint'(done.bin_count));
+      foreach (nel_record_pkg::stop_oks[v])
+        check(nel_record_pkg::stop_oks[v], nel_record_pkg::stop_whats[v]);
+      if (nel_record_pkg::stop_judged && !nel_record_pkg::stop_stopped) begin
         $display("%s: bitstream read error after the last segment, %0d bins, model %0d", job.name,
                  done.bin_count, job.exp_bin_count);
         check(done.bin_count == job.exp_bin_count, $sformatf(
               "%s: no segment stopped, bins %0d, model %0d", job.name, done.bin_count,
               job.exp_bin_count));
-        return;
       end
-
-      // The segments before it: the model's records
-      for (int r = stop - 1; r >= 0; r--)
-        if (got_prev < 0 && got[got_heads[r]][7:0] == 8'h17) got_prev = r;
-      foreach (exp_heads[r]) begin
-        logic [63:0] head = exp[exp_heads[r]];
-        if (exp_end < 0 && head[7:0] == 8'h17 && int'(head[29:20]) == segment) exp_end = r;
-      end
-      check(exp_end >= 0, $sformatf("%s: the model has segment %0d", job.name, segment));
-      if (exp_end < 0) return;
-      for (int r = exp_end - 1; r >= 0; r--)
-        if (exp_prev < 0 && exp[exp_heads[r]][7:0] == 8'h17) exp_prev = r;
-      ok = got_prev == exp_prev;
-      for (int r = 0; ok && r <= got_prev; r++)
-        ok = record_text(got, got_heads, r) == record_text(exp, exp_heads, r);
-      check(ok, $sformatf("%s: the %0d records of the segments before segment %0d are the model's",
-                          job.name, exp_prev + 1, segment));
-      if (exp_prev >= 0) base = job.exp_dates[exp_prev];
-      counted = longint'(done.bin_count) - base;
-
-      // The stopped segment: a prefix of the model's records, then at most an AXI_READ CTU end
-      while (got_prev + 1 + prefix < stop && exp_prev + 1 + prefix < exp_end &&
-             record_text(got, got_heads, got_prev + 1 + prefix) ==
-             record_text(exp, exp_heads, exp_prev + 1 + prefix))
-        prefix++;
-      for (int r = got_prev + 1 + prefix; r < stop; r++) begin
-        logic [63:0] head = got[got_heads[r]];
-        if (head[7:0] != 8'h16 || head[45:38] != ERR_AXI_READ) extra++;
-      end
-      check(extra == 0 && stop - got_prev - 1 - prefix <= 1, $sformatf(
-            "%s: segment %0d keeps %0d model records, then %0d records that are no AXI_READ CTU end",
-            job.name, segment, prefix, extra));
-
-      // A later segment decoded with status 0 has the model's records and bins, any other none
-      group = stop + 1;
-      for (int r = stop + 1; r < got_heads.size(); r++) begin
-        logic [63:0] head = got[got_heads[r]];
-        if (head[7:0] == 8'h17) begin
-          int later = int'(head[29:20]);
-          int later_end = -1;
-          int later_prev = -1;
-          foreach (exp_heads[e])
-            if (later_end < 0 && exp[exp_heads[e]][7:0] == 8'h17 && int'(exp[exp_heads[e]][29:20]) == later)
-              later_end = e;
-          for (int e = later_end - 1; later_end >= 0 && e >= 0; e--)
-            if (later_prev < 0 && exp[exp_heads[e]][7:0] == 8'h17) later_prev = e;
-          if (head[37:30] == 8'd0) begin
-            ok = later_end >= 0 && r - group == later_end - later_prev - 1;
-            for (int k = 0; ok && group + k <= r; k++)
-              ok = record_text(got, got_heads, group + k) == record_text(exp, exp_heads, later_prev + 1 + k);
-            check(ok, $sformatf("%s: segment %0d after the stopped one decoded as in the model",
-                                job.name, later));
-            if (ok) counted -= job.exp_dates[later_end] - (later_prev >= 0 ? job.exp_dates[later_prev] : 0);
-            decoded_later++;
-          end else begin
-            for (int k = group; k < r; k++)
-              if (got[got_heads[k]][7:0] >= 8'h10 && got[got_heads[k]][7:0] <= 8'h15) coded++;
-          end
-          group = r + 1;
-        end
-      end
-      check(coded == 0, $sformatf(
-            "%s: %0d records of CTUs in failed segments after the stopped segment", job.name, coded));
-
-      // Coefficient records: N from the last written to before the first not written
-      upper = job.exp_dates[exp_end] - base + 1;
-      first_unwritten = exp_prev + 1 + prefix;
-      for (int r = exp_prev + 1; r < exp_end; r++) begin
-        if (exp[exp_heads[r]][7:0] == 8'h14) begin
-          coef_total++;
-          if (r < first_unwritten) begin
-            coef_written++;
-            lower = job.exp_dates[r] - base;
-          end else if (coef_written + 1 == coef_total) begin
-            upper = job.exp_dates[r] - base;
-          end
-        end
-      end
-
-      // Any other record with bins of its own that N reaches is complete, so it is written too;
-      // a PCM record also needs its raw samples, and a record without bins of its own has no date
-      if (first_unwritten < exp_end) begin
-        longint previous = first_unwritten > 0 ? job.exp_dates[first_unwritten-1] : 0;
-        if (exp[exp_heads[first_unwritten]][7:0] != 8'h15 && job.exp_dates[first_unwritten] > previous)
-          general = job.exp_dates[first_unwritten] - base;
-      end
-
-      read_stops++;
-      if (coef_written > 0 && counted == lower) read_stops_at_close++;
-      ok = lower <= counted && counted < upper;
-      $display(
-          "%s: bitstream read error stops segment %0d at N %0d bins (%0d later segments decoded), %0d of %0d coefficient records written, expected %0d <= N < %0d%s",
-          job.name, segment, counted, decoded_later, coef_written, coef_total, lower, upper,
-          ok ? "" : ", FAILED");
-      check(ok, $sformatf(
-            "%s: segment %0d stopped at N %0d bins with %0d of %0d coefficient records written, expected %0d <= N < %0d",
-            job.name, segment, counted, coef_written, coef_total, lower, upper));
-      if (general >= 0)
-        check(counted < general, $sformatf(
-              "%s: N %0d reaches the %0d bins of the first record not written (type %02h, record %0d of segment %0d)",
-              job.name, counted, general, exp[exp_heads[first_unwritten]][7:0],
-              first_unwritten - exp_prev - 1, segment));
     endfunction
 
     // Bytes of the model's records that fit the job's buffer whole, counted from the base

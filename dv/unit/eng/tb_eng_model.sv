@@ -185,7 +185,6 @@ class eng_job;
   // Access unit in memory, and the model's picture bin count at each CTU-section record
   longint unsigned au_lo;
   longint unsigned au_hi;
-  int exp_heads[$];
   longint exp_dates[$];
   bit opened;
   bit closed;
@@ -672,70 +671,25 @@ module tb_eng_model;
     $fclose(fd);
   endtask
 
-  // First-word offsets of the records of a word list
-  function automatic void record_heads(ref longint unsigned words[$], ref int heads[$]);
-    int at = 0;
-    heads.delete();
-    while (at < words.size()) begin
-      heads.push_back(at);
-      at += int'(words[at][19:8]) + 1;
-    end
-  endfunction
-
-  // Words of record r of a word list, as one string for comparison
-  function automatic string record_text(ref longint unsigned words[$], ref int heads[$], input int r);
-    string text = "";
-    int last = (r + 1 < heads.size()) ? heads[r+1] : words.size();
-    for (int w = heads[r]; w < last; w++) text = {text, $sformatf("%016h ", words[w])};
-    return text;
-  endfunction
-
   eng_read_stop_cover read_stop_cover;
   int read_stop_placements;
   int read_stop_failures;
   int read_stop_at_close;
 
-  // A bitstream read error stops the segment being decoded. Its earlier segments keep the model's
-  // records. In it, every record completed by the bins counted is written and no other one, so
-  // with N its bins (CPL_BINS less the model's bins of the other segments decoded), N is at least
-  // the model's count at the last coefficient record written and below that at the first one not
-  // written. A later segment is either decoded as in the model or decodes no CTU.
+  // Judge a segment stopped by a bitstream read error against the model (nel_record_pkg)
   task automatic check_read_stop(eng_job job, input string tag);
-    int got_heads[$];
-    int stop = -1;
-    int segment = -1;
-    int got_prev = -1;
-    int exp_prev = -1;
-    int exp_end = -1;
-    int prefix = 0;
-    int extra = 0;
-    int coded = 0;
-    int decoded_later = 0;
-    int coef_written = 0;
-    int coef_total = 0;
-    int first_unwritten;
-    longint base = 0;
-    longint counted;
-    longint lower = 0;
-    longint upper;
-    longint general = -1;
-    bit ok;
+    nel_record_pkg::stop_got.delete();
+    nel_record_pkg::stop_exp.delete();
+    foreach (job.got_words[w]) nel_record_pkg::stop_got.push_back(job.got_words[w]);
+    foreach (job.exp_words[w]) nel_record_pkg::stop_exp.push_back(job.exp_words[w]);
+    nel_record_pkg::stop_dates = job.exp_dates;
+    nel_record_pkg::stop_judge(tag, longint'(job.got_bins));
+    foreach (nel_record_pkg::stop_oks[v])
+      check(nel_record_pkg::stop_oks[v], nel_record_pkg::stop_whats[v]);
+    if (!nel_record_pkg::stop_judged) return;
 
-    record_heads(job.got_words, got_heads);
-    check(job.exp_heads.size() == job.exp_dates.size() && job.exp_dates.size() > 0, $sformatf(
-          "%s: the model dates every record", tag));
-    if (job.exp_dates.size() == 0) return;
-
-    // The stopped segment ends with a slice end record of status AXI_READ
-    foreach (got_heads[r]) begin
-      longint unsigned head = job.got_words[got_heads[r]];
-      if ((stop < 0) && (head[7:0] == `NEL_REC_SLICE_END) && (head[37:30] == `NEL_ERR_AXI_READ)) begin
-        stop = r;
-        segment = int'(head[29:20]);
-      end
-    end
-    if (stop < 0) begin
-      // Decoding was over before the error arrived: the model's records and bins
+    // Decoding was over before the error arrived: the model's records and bins
+    if (!nel_record_pkg::stop_stopped) begin
       int first = -1;
       for (int w = 0; w < job.exp_words.size(); w++) begin
         longint unsigned expected = job.exp_words[w];
@@ -752,133 +706,31 @@ module tb_eng_model;
             "%s: no segment stopped, bins %0d, model %0d", tag, job.got_bins, job.exp_bins));
       return;
     end
+    if (!nel_record_pkg::stop_finished) return;
 
-    // The segments before it: the model's records
-    for (int r = stop - 1; r >= 0; r--) begin
-      if ((got_prev < 0) && (job.got_words[got_heads[r]][7:0] == `NEL_REC_SLICE_END)) got_prev = r;
-    end
-    foreach (job.exp_heads[r]) begin
-      longint unsigned head = job.exp_words[job.exp_heads[r]];
-      if ((exp_end < 0) && (head[7:0] == `NEL_REC_SLICE_END) && (int'(head[29:20]) == segment))
-        exp_end = r;
-    end
-    check(exp_end >= 0, $sformatf("%s: the model has segment %0d", tag, segment));
-    if (exp_end < 0) return;
-    for (int r = exp_end - 1; r >= 0; r--) begin
-      if ((exp_prev < 0) && (job.exp_words[job.exp_heads[r]][7:0] == `NEL_REC_SLICE_END)) exp_prev = r;
-    end
-    ok = (got_prev == exp_prev);
-    for (int r = 0; ok && (r <= got_prev); r++) begin
-      ok = record_text(job.got_words, got_heads, r) == record_text(job.exp_words, job.exp_heads, r);
-    end
-    check(ok, $sformatf("%s: the %0d records of the segments before segment %0d are the model's",
-                        tag, exp_prev + 1, segment));
-    if (exp_prev >= 0) base = job.exp_dates[exp_prev];
-    counted = longint'(job.got_bins) - base;
-
-    // The stopped segment: a prefix of the model's records, then at most an AXI_READ CTU end
-    while ((got_prev + 1 + prefix < stop) && (exp_prev + 1 + prefix < exp_end) &&
-           (record_text(job.got_words, got_heads, got_prev + 1 + prefix) ==
-            record_text(job.exp_words, job.exp_heads, exp_prev + 1 + prefix)))
-      prefix++;
-    for (int r = got_prev + 1 + prefix; r < stop; r++) begin
-      longint unsigned head = job.got_words[got_heads[r]];
-      if ((head[7:0] != `NEL_REC_CTU_END) || (head[45:38] != `NEL_ERR_AXI_READ)) extra++;
-    end
-    check(extra == 0 && (stop - got_prev - 1 - prefix) <= 1, $sformatf(
-          "%s: segment %0d keeps %0d model records, then %0d records that are no AXI_READ CTU end",
-          tag, segment, prefix, extra));
-
-    // A later segment decoded with status 0 has the model's records and bins, any other none
+    // The picture ends with its status
     begin
-      int group = stop + 1;
-      for (int r = stop + 1; r < got_heads.size(); r++) begin
-        longint unsigned head = job.got_words[got_heads[r]];
-        if (head[7:0] == `NEL_REC_SLICE_END) begin
-          int later = int'(head[29:20]);
-          int later_end = -1;
-          int later_prev = -1;
-          foreach (job.exp_heads[e]) begin
-            longint unsigned model_head = job.exp_words[job.exp_heads[e]];
-            if ((later_end < 0) && (model_head[7:0] == `NEL_REC_SLICE_END) &&
-                (int'(model_head[29:20]) == later))
-              later_end = e;
-          end
-          for (int e = later_end - 1; (later_end >= 0) && (e >= 0); e--) begin
-            if ((later_prev < 0) && (job.exp_words[job.exp_heads[e]][7:0] == `NEL_REC_SLICE_END))
-              later_prev = e;
-          end
-          if (head[37:30] == 8'd0) begin
-            ok = (later_end >= 0) && (r - group == later_end - later_prev - 1);
-            for (int k = 0; ok && (group + k <= r); k++) begin
-              ok = record_text(job.got_words, got_heads, group + k) ==
-                  record_text(job.exp_words, job.exp_heads, later_prev + 1 + k);
-            end
-            check(ok, $sformatf("%s: segment %0d after the stopped one decoded as in the model", tag,
-                                later));
-            if (ok) counted -= job.exp_dates[later_end] - ((later_prev >= 0) ? job.exp_dates[later_prev] : 0);
-            decoded_later++;
-          end else begin
-            for (int k = group; k < r; k++) begin
-              longint unsigned item = job.got_words[got_heads[k]];
-              if ((item[7:0] >= `NEL_REC_CTU) && (item[7:0] <= `NEL_REC_PCM)) coded++;
-            end
-          end
-          group = r + 1;
-        end
+      int last = 0;
+      int at = 0;
+      while (at < job.got_words.size()) begin
+        last = at;
+        at += int'(job.got_words[at][19:8]) + 1;
       end
-    end
-    check(coded == 0, $sformatf(
-          "%s: %0d records of CTUs in failed segments after the stopped segment", tag, coded));
-    check((got_heads.size() > 0) && (job.got_words[got_heads[$]][7:0] == `NEL_REC_PICTURE_END) &&
-          (job.got_words[got_heads[$]][27:20] == `NEL_ERR_AXI_READ), $sformatf(
-          "%s: picture end record with status AXI_READ", tag));
-
-    // Coefficient records: N from the last written to before the first not written
-    upper = job.exp_dates[exp_end] - base + 1;
-    first_unwritten = exp_prev + 1 + prefix;
-    for (int r = exp_prev + 1; r < exp_end; r++) begin
-      if (job.exp_words[job.exp_heads[r]][7:0] == `NEL_REC_COEF) begin
-        coef_total++;
-        if (r < first_unwritten) begin
-          coef_written++;
-          lower = job.exp_dates[r] - base;
-        end else if (coef_written + 1 == coef_total) begin
-          upper = job.exp_dates[r] - base;
-        end
-      end
-    end
-
-    // Any other record with bins of its own that N reaches is complete, so it is written too;
-    // a PCM record also needs its raw samples, and a record without bins of its own has no date
-    if (first_unwritten < exp_end) begin
-      longint unsigned head = job.exp_words[job.exp_heads[first_unwritten]];
-      longint previous = (first_unwritten > 0) ? job.exp_dates[first_unwritten-1] : 0;
-      if ((head[7:0] != `NEL_REC_PCM) && (job.exp_dates[first_unwritten] > previous))
-        general = job.exp_dates[first_unwritten] - base;
+      check((job.got_words.size() > 0) && (job.got_words[last][7:0] == `NEL_REC_PICTURE_END) &&
+            (job.got_words[last][27:20] == `NEL_ERR_AXI_READ), $sformatf(
+            "%s: picture end record with status AXI_READ", tag));
     end
 
     read_stop_placements++;
-    ok = (lower <= counted) && (counted < upper);
-    if (!ok) read_stop_failures++;
-    if ((coef_written > 0) && (counted == lower)) read_stop_at_close++;
+    if (!nel_record_pkg::stop_in_range()) read_stop_failures++;
+    if (nel_record_pkg::stop_at_close()) read_stop_at_close++;
     if (read_stop_cover == null) read_stop_cover = new();
-    read_stop_cover.sample((coef_written > 0) && (counted == lower),
-                           (coef_written > 0) && (counted > lower) && (counted < upper),
-                           (coef_written == 0) && (counted < upper));
-    $display(
-        "%s: bitstream read error stops segment %0d at N %0d bins (%0d later segments decoded), %0d of %0d coefficient records written, expected %0d <= N < %0d%s",
-        tag, segment, counted, decoded_later, coef_written, coef_total, lower, upper,
-        ok ? "" : ", FAILED");
-    check(ok, $sformatf(
-          "%s: segment %0d stopped at N %0d bins with %0d of %0d coefficient records written, expected %0d <= N < %0d",
-          tag, segment, counted, coef_written, coef_total, lower, upper));
-    if (general >= 0) begin
-      check(counted < general, $sformatf(
-            "%s: N %0d reaches the %0d bins of the first record not written (type %02h, word %0d of segment %0d)",
-            tag, counted, general, job.exp_words[job.exp_heads[first_unwritten]][7:0],
-            job.exp_heads[first_unwritten], segment));
-    end
+    read_stop_cover.sample(nel_record_pkg::stop_at_close(),
+                           (nel_record_pkg::stop_coef_written > 0) &&
+                           (nel_record_pkg::stop_counted > nel_record_pkg::stop_lower) &&
+                           (nel_record_pkg::stop_counted < nel_record_pkg::stop_upper),
+                           (nel_record_pkg::stop_coef_written == 0) &&
+                           (nel_record_pkg::stop_counted < nel_record_pkg::stop_upper));
   endtask
 
   // Run one stream file through the model and the engine
@@ -972,9 +824,15 @@ module tb_eng_model;
         end
       end
       words = nelmodel_job_words(j, 1);
-      for (int w = 0; w < words; w++) job.exp_words.push_back(nelmodel_job_word(j, 1, w));
-      record_heads(job.exp_words, job.exp_heads);
-      foreach (job.exp_heads[r]) job.exp_dates.push_back(nelmodel_job_word_bins(j, job.exp_heads[r]));
+      at = 0;
+      for (int w = 0; w < words; w++) begin
+        longint unsigned word = nelmodel_job_word(j, 1, w);
+        job.exp_words.push_back(word);
+        if (w == at) begin
+          job.exp_dates.push_back(nelmodel_job_word_bins(j, w));
+          at += int'(word[19:8]) + 1;
+        end
+      end
       jobs.push_back(job);
     end
     $display("%s: %0d bytes, %0d pictures, %0d dispatched, %0d bins in the model", name, size,

@@ -27,7 +27,7 @@ ENG_MODEL_RTL := $(wildcard rtl/common/macros/*.v) rtl/common/nel_ram_hold.v rtl
   $(ENG_SEQ_PARTS) rtl/eng/nel_eng.v
 ENG_MODEL_DV := dv/checkers/nel_fifo_chk.sv dv/checkers/nel_nal_chk.sv dv/checkers/nel_bin_chk.sv \
   dv/checkers/nel_ctu_chk.sv dv/checkers/nel_ctu_ipm_chk.sv dv/checkers/nel_res_chk.sv dv/checkers/nel_res_byp_chk.sv \
-  dv/checkers/nel_eng_chk.sv dv/checkers/nel_stall_mon.sv \
+  dv/checkers/nel_eng_chk.sv dv/checkers/nel_stall_mon.sv dv/tb/nel_record_pkg.sv \
   dv/unit/eng/tb_eng_model.sv
 
 # Natural streams: name, source, size, libx265 parameters, pictures (2 unless given), pixel format
