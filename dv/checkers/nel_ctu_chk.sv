@@ -116,6 +116,10 @@ module nel_ctu_chk (
                    (nbr_pending && !leaf_write && !skip_write && !lb_latch) |=>
                    $stable({above_depth, left_depth, above_skip, left_skip}));
 
+  // A late neighbor write never lands in the line buffer latch cycle, whose latch it would replace
+  a_nbr_pending_latch :
+  assert property (@(posedge clk) disable iff (!rst_n) !(nbr_pending && lb_latch));
+
   // Every word leaves the queue as it was pushed, with the fields that the bin decodes added one
   // cycle later, whether it comes from the staged words or from storage. The shadow takes the
   // words at the push edge, as storage without the late write would.
