@@ -10,12 +10,17 @@ record buffer, and reports a completion for every job in submission order.
 
 Besides 4:2:0, the block decodes 4:2:2 and 4:4:4 streams
 (``chroma_format_idc`` 2 and 3) with luma and chroma bit depths up to 12,
-as the format range extensions profiles of ITU-T H.265 Annex A code them
-when every tool of the SPS and PPS range extensions is off. This is how
-libx265 codes such streams. A parameter set that turns one of those tools
-on, a monochrome stream and a stream with separate colour planes are
-rejected with ``HDR_UNSUP`` (see Header checks). The records of 4:2:0
-streams are the same whatever the profile.
+as the format range extensions profiles of ITU-T H.265 Annex A code them.
+Of the tools of the SPS and PPS range extensions, the transform-skip tools
+are decoded: ``transform_skip_rotation_enabled_flag``,
+``transform_skip_context_enabled_flag``, ``implicit_rdpcm_enabled_flag``,
+``explicit_rdpcm_enabled_flag``, ``intra_smoothing_disabled_flag`` and
+``log2_max_transform_skip_block_size_minus2``. A parameter set that turns
+another range-extension tool on, a monochrome stream and a stream with
+separate colour planes are rejected with ``HDR_UNSUP`` (see Header checks).
+The records of 4:2:0 streams are the same whatever the profile, and a
+stream with every range-extension tool off gives the same records as
+before.
 
 This document specifies everything that can be seen at the ports: the port
 list, the register map, the job and completion formats, the record formats,
@@ -511,7 +516,19 @@ Picture record (0x01)
      - [38:37]
      - ``chroma_format_idc`` (1, 2 or 3)
    * - 2
-     - [45:39]
+     - [39]
+     - ``transform_skip_context_enabled_flag``
+   * - 2
+     - [40]
+     - ``implicit_rdpcm_enabled_flag``
+   * - 2
+     - [41]
+     - ``explicit_rdpcm_enabled_flag``
+   * - 2
+     - [43:42]
+     - ``log2_max_transform_skip_block_size_minus2`` (0 when the PPS does not code it)
+   * - 2
+     - [45:44]
      - reserved, zero (the slice segment count is in the dispatch record)
    * - 2
      - [51:46]
@@ -553,10 +570,19 @@ Picture record (0x01)
      - [5]
      - ``sign_data_hiding`` copy, reserved zero
    * - 4
-     - [63:6]
+     - [6]
+     - ``transform_skip_rotation_enabled_flag``
+   * - 4
+     - [7]
+     - ``intra_smoothing_disabled_flag``
+   * - 4
+     - [63:8]
      - reserved, zero
 
-The record has 5 words. The engine uses words 0 to 2 only.
+The record has 5 words. The engine uses words 0 to 2 only, so the
+range-extension fields that change the slice data syntax sit in word 2,
+and those that only change reconstruction sit in word 4. The range-extension
+fields are zero for a stream whose SPS or PPS has no range extension.
 
 The header path writes the picture record after it has parsed the first
 slice segment header of the access unit, before it has seen the later
@@ -894,7 +920,12 @@ before the lower one, and both before the two Cr blocks. Word 0: [21:20]
 transform block), [43:28] significance map with bit ``4 * yC + xC`` for the
 coefficient at ``(xC, yC)`` within the sub-block, [48:44] number of
 coefficients ``n`` (1 to 16), [49] ``transform_skip_flag`` of the transform
-block, [50] the block is the lower chroma block of a 4:2:2 transform unit.
+block, [50] the block is the lower chroma block of a 4:2:2 transform unit,
+[51] ``explicit_rdpcm_flag`` and [52] ``explicit_rdpcm_dir_flag`` of the
+transform block (zero where they are not coded). Bits [63:53] are
+reserved and zero. Implicit RDPCM and the transform-skip rotation are not
+flagged in the record, because they follow from the picture record, the
+CU record and bit 49.
 A chroma transform block is as large as the luma one in 4:4:4, up to 32x32. Words 1
 onwards hold the ``n`` values of ``TransCoeffLevel`` in
 increasing ``4 * yC + xC`` order, as signed 16-bit values, four per word,
@@ -1169,8 +1200,11 @@ refers to the slot completes with ``HDR_PARAM``.
      - ``HDR_PARAM``
    * - SPS
      - ``chroma_format_idc`` equal to 0, ``separate_colour_plane_flag``
-       equal to 1, a bit depth above 12, ``CtbLog2SizeY`` below 4, any of
-       the nine flags of the SPS range extension equal to 1,
+       equal to 1, a bit depth above 12, ``CtbLog2SizeY`` below 4,
+       ``extended_precision_processing_flag``,
+       ``high_precision_offsets_enabled_flag``,
+       ``persistent_rice_adaptation_enabled_flag`` or
+       ``cabac_bypass_alignment_enabled_flag`` equal to 1,
        ``sps_scc_extension_flag`` equal to 1 (the other extension flags and
        their data are ignored)
      - ``HDR_UNSUP``
@@ -1192,11 +1226,11 @@ refers to the slot completes with ``HDR_PARAM``.
        PPS does not name the bit depth), ``diff_cu_qp_delta_depth``
        above 3, ``pps_cb_qp_offset`` or ``pps_cr_qp_offset`` outside -12 to
        12, ``pps_beta_offset_div2`` or ``pps_tc_offset_div2`` outside -6 to
-       6, ``log2_parallel_merge_level_minus2`` above 4
+       6, ``log2_parallel_merge_level_minus2`` above 4,
+       ``log2_max_transform_skip_block_size_minus2`` above 3
      - ``HDR_PARAM``
    * - PPS
-     - more than 32 tile columns or rows, in the PPS range extension a
-       nonzero ``log2_max_transform_skip_block_size_minus2``,
+     - more than 32 tile columns or rows, in the PPS range extension
        ``cross_component_prediction_enabled_flag``,
        ``chroma_qp_offset_list_enabled_flag``,
        ``log2_sao_offset_scale_luma`` or ``log2_sao_offset_scale_chroma``,
@@ -1224,3 +1258,8 @@ refers to the slot completes with ``HDR_PARAM``.
        substreams, ``offset_len_minus1`` above 31, an extension length
        above 256, alignment bits other than a one followed by zeros
      - ``HDR_SLICE``
+
+H.265 allows ``log2_max_transform_skip_block_size_minus2`` only up to
+``MaxTbLog2SizeY - 2``. The header path checks the PPS alone, so it does
+not hold a larger value against the SPS, and such a value lets every
+transform block code ``transform_skip_flag``.

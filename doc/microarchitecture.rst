@@ -662,8 +662,11 @@ an entry that is no longer among the twelve largest.
 
 ``INIT`` starts ``nel_ctx_init``, which looks up 8 init values per cycle
 from its constant table (H.265 Tables 9-5 to 9-37, in the ``NEL_CTX_*``
-layout, where the fifth ``cbf_cb`` and ``cbf_cr`` context of 4:4:4 sits
-at index 154 after the version 1 contexts) and computes their states in the next cycle, so all 155 contexts
+layout, where the range-extension contexts follow the version 1 contexts:
+the fifth ``cbf_cb`` and ``cbf_cr`` context of 4:4:4 at index 154, the two
+transform-skip ``sig_coeff_flag`` contexts at 155 and 156, and the two
+``explicit_rdpcm_flag`` and two ``explicit_rdpcm_dir_flag`` contexts at 157
+to 160) and computes their states in the next cycle, so all 161 contexts
 are written by the end of its 22nd cycle in S2 and ``INIT`` fires in its
 23rd cycle when 9 bits are buffered. ``SliceQpY`` is clipped to 0 to 51 as in H.265
 9.3.2.2. ``WPP_LOAD`` and ``DEP_LOAD`` copy the set at the end of their
@@ -734,7 +737,34 @@ Owner handoff and records
 ``tb_log2`` (2 to 5, chroma included in 4:4:4), ``tb_cidx``, ``tb_lower``
 (the lower chroma block of a 4:2:2 transform unit), ``tb_scan`` (0 diagonal,
 1 horizontal, 2 vertical), ``tb_ts_allowed``, ``tb_bypass``
-(``cu_transquant_bypass_flag``) and ``tb_sdh`` (sign data hiding enabled).
+(``cu_transquant_bypass_flag``) and ``tb_sdh`` (sign data hiding enabled),
+and three range-extension fields: ``tb_ts_ctx``, ``tb_explicit`` and
+``tb_implicit``. ``nel_ctu`` derives every field from the picture record
+and the coding unit, so ``nel_res`` reads no picture field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``tb_ts_allowed``
+     - ``transform_skip_enabled_flag``, not ``cu_transquant_bypass_flag``, and ``tb_log2`` at most ``log2_max_transform_skip_block_size_minus2 + 2``
+   * - ``tb_ts_ctx``
+     - ``transform_skip_context_enabled_flag``
+   * - ``tb_explicit``
+     - ``explicit_rdpcm_enabled_flag`` in an inter CU, so ``explicit_rdpcm_flag`` is coded when the block is transform-skipped or bypassed
+   * - ``tb_implicit``
+     - ``implicit_rdpcm_enabled_flag`` in an intra CU whose ``predModeIntra`` for this component (``IntraPredModeC`` after the 4:2:2 mapping for chroma) is 10 or 26, so a transform-skipped block hides no sign
+
+``nel_res`` decodes ``explicit_rdpcm_flag`` (context ``NEL_CTX_RDPCM`` +
+``cIdx > 0``) after ``transform_skip_flag`` when ``tb_explicit`` is set and
+the block is transform-skipped or bypassed, and ``explicit_rdpcm_dir_flag``
+(``NEL_CTX_RDPCM_DIR`` + ``cIdx > 0``) when the flag is 1. Sign data hiding
+is off in a block that is bypassed, that has ``explicit_rdpcm_flag`` 1, or
+that is transform-skipped with ``tb_implicit`` set. With ``tb_ts_ctx`` set,
+every ``sig_coeff_flag`` of a transform-skipped or bypassed block uses
+``NEL_CTX_SIG_TS`` + ``cIdx > 0`` (H.265 9.3.4.2.5, ``sigCtx`` 42 for luma
+and 16 for chroma).
 The contexts and scans of a block depend only on its size, ``cIdx`` and
 scan, so ``tb_lower`` reaches nothing but bit 50 of the block's coefficient
 records, which each record bank keeps beside ``cIdx``. The handoff costs
@@ -880,8 +910,9 @@ position is known.
 The greater-1 context set follows H.265 9.3.4.2.6 with one bit of state
 across sub-blocks: the set is incremented when any greater-1 flag of the
 previous sub-block with flags was 1. Signs are hidden when ``tb_sdh`` is set,
-``tb_bypass`` is clear and the scan distance between the first and last
-significant positions exceeds 3.
+``tb_bypass`` and ``explicit_rdpcm_flag`` are clear, the block is not
+transform-skipped under ``tb_implicit``, and the scan distance between the
+first and last significant positions exceeds 3.
 
 Bypass FSM
 ~~~~~~~~~~
@@ -2385,7 +2416,7 @@ core outputs ``core_err`` (level until ``abort``) with
 
 ``nel_res`` takes ``tb_valid`` (pulse), ``tb_log2[2:0]``,
 ``tb_cidx[1:0]``, ``tb_lower``, ``tb_scan[1:0]``, ``tb_ts_allowed``,
-``tb_bypass``, ``tb_sdh``, and returns ``tb_done`` (pulse), ``res_rec_busy`` (level) and
+``tb_bypass``, ``tb_sdh``, ``tb_ts_ctx``, ``tb_explicit``, ``tb_implicit``, and returns ``tb_done`` (pulse), ``res_rec_busy`` (level) and
 ``res_err`` (pulse) with ``res_err_code[7:0]``. ``nel_ctu`` returns
 ``ctu_rec_busy`` (level), high while its record queue holds words of
 complete records.

@@ -20,6 +20,10 @@
 `define NEL_PIC_W2_WIDTH_LSB  0
 `define NEL_PIC_W2_HEIGHT_LSB 10
 `define NEL_PIC_W2_SIZE_LSB   19
+`define NEL_PIC_W2_TS_CTX     39
+`define NEL_PIC_W2_IMPLICIT   40
+`define NEL_PIC_W2_EXPLICIT   41
+`define NEL_PIC_W2_TS_MAX_LSB 42
 
 // Record types, header section
 `define NEL_REC_PICTURE       8'h01
@@ -127,6 +131,9 @@
 `define NEL_CTX_GT1           8'd124
 `define NEL_CTX_GT2           8'd148
 `define NEL_CTX_CBF_CHROMA4   8'd154
+`define NEL_CTX_SIG_TS        8'd155
+`define NEL_CTX_RDPCM         8'd157
+`define NEL_CTX_RDPCM_DIR     8'd159
 `define NEL_CTX_COUNT         155
 
 // Register offsets
