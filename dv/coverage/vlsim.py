@@ -98,7 +98,7 @@ def run(binary, options):
         errors += line.startswith("%Fatal") or "%Error" in line
     status = process.wait()
     if status == 124:
-        say("run stopped after %s s, a time-out fails" % limit)
+        say("%%Error: run stopped after %s s of wall-clock time (COV_RUN_LIMIT), a time-out fails" % limit)
     if os.path.getsize(data_file) == 0:
         os.remove(data_file)
     return status or (1 if errors else 0)
