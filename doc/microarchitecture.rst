@@ -1880,11 +1880,15 @@ these streams. For each stream the test prints the bins per busy cycle and the
 when one of them decodes fewer than 1.0 (QP 22) or 0.8 (QP 37) bins per
 busy cycle, or when a QP 22 stream stalls on prefetch in 10% or more of its
 busy cycles. The libx265 streams measure 0.91 to 1.76 bins per busy cycle.
+The streams run in four simulations of the target: one for each throughput
+set, one for the other libx265 streams, and one for the encoder streams and
+the descriptor read errors. In Verilator a single simulation of them all
+needs more than half of the coverage run's time limit.
 
 Eight clean streams (``ENG_MODEL_BS_ERRORS``: 64x64 intra, six slices,
 dependent slices, wavefronts, non-uniform tiles, PCM at 10 bits, P and B
 pictures, and 4:4:4) also take bitstream read errors, 205 runs in all, in a
-second simulation of the same target. A clean run counts the stream's
+fifth simulation of the same target. A clean run counts the stream's
 bitstream beats, and each run then answers one beat drawn from the seed
 with an error response, so the error reaches
 the engine at a different bin each time. Two more runs (``slices6_hold``)

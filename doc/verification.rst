@@ -407,7 +407,7 @@ Verilator's ``--skip-identical`` rebuilds it only when a source has changed.
 Tests that share a build wait on its lock. The script runs the testbench
 with ``+verilator+seed+N`` and writes one data file per run. An ``%Error``
 line fails the run, as in the simulator, and so does a run longer than
-``COV_RUN_LIMIT`` seconds (600). Tests that share a build folder run in
+``COV_RUN_LIMIT`` seconds of wall-clock time (600). Tests that share a build folder run in
 order within their group, the two top-level builds are made first, and the
 groups run in parallel (``COV_JOBS``, by default the number of cores).
 The four residual unit tests keep their runs in folders of their own, so

@@ -241,20 +241,39 @@ $(ENG_MODEL_MANIFEST): $(NELMODEL) dv/unit/eng/unit.mk
 	done
 	@mv $@.new $@
 
+# Runs of the engine test, one simulation each: the QP 22 and QP 37 throughput sets, the other
+# libx265 streams, the encoder streams with the descriptor read errors, and the bitstream read
+# errors. The streams are split over these simulations, because in Verilator one simulation of
+# them all needs more than half of the coverage run's time limit, which a loaded machine exceeds.
+ENG_MODEL_RUNS = set_q22 set_q37 natural encoder
+ENG_MODEL_NATURAL_NAMES = $(foreach spec,$(ENG_MODEL_NATURAL),$(firstword $(subst ~, ,$(spec))))
+ENG_MODEL_SHOW := ^(stream|perf|FAIL|[0-9]+ (passed|streams))|Error|error
+ENG_MODEL_BS_SHOW := ^(stream .*FAILED|.*stops segment.*FAILED|FAIL|bitstream read errors|[0-9]+ (passed|streams))|Error|error
+
+# Run the engine test on one manifest: run name, manifest, lines shown
+eng_model_run = { $(call sim_run,tb_eng_model,$(ENG_MODEL_BUILD)/files.f,$(MODEL_DPI),$(SEED)) +MANIFEST=$(2) \
+	  +DUMP=$(ENG_MODEL_BUILD)/diff $(ENG_MODEL_ARGS); echo $$? >$(ENG_MODEL_BUILD)/$(1).status; } 2>&1 | \
+	  tee $(ENG_MODEL_BUILD)/$(1).log | grep -E "$(3)"
+
 .PHONY: test_eng_model
 test_eng_model: $(ENG_MODEL_BUILD)/files.f $(ENG_MODEL_MANIFEST)
-	@echo "test_eng_model: engine against the reference model, seed $(SEED)"
 	@mkdir -p $(ENG_MODEL_BUILD)/diff
-	@{ $(call sim_run,tb_eng_model,$<,$(MODEL_DPI),$(SEED)) +MANIFEST=$(ENG_MODEL_MANIFEST) \
-	   +DUMP=$(ENG_MODEL_BUILD)/diff $(ENG_MODEL_ARGS); echo $$? >$(ENG_MODEL_BUILD)/status; } 2>&1 | \
-	   tee $(ENG_MODEL_BUILD)/sim.log | grep -E "^(stream|perf|FAIL|[0-9]+ (passed|streams))|Error|error" ; true
+	@cd $(ENG_MODEL_BUILD) && rm -f $(addsuffix .txt,$(ENG_MODEL_RUNS)) && \
+	awk -v natural="$(ENG_MODEL_NATURAL_NAMES)" ' \
+	  BEGIN { count = split(natural, names, " "); for (i = 1; i <= count; i++) libx265[names[i]] = 1 } \
+	  { run = !($$1 in libx265) ? "encoder" : $$1 ~ /_q22_gop$$/ ? "set_q22" : $$1 ~ /_q37_gop$$/ ? "set_q37" : "natural"; \
+	    print > (run ".txt") }' $(ENG_MODEL_MANIFEST)
+	@for run in $(ENG_MODEL_RUNS); do \
+	  echo "test_eng_model: engine against the reference model, $$run streams, seed $(SEED)"; \
+	  $(call eng_model_run,$$run,$(ENG_MODEL_BUILD)/$$run.txt,$(ENG_MODEL_SHOW)); \
+	done; true
 	@echo "test_eng_model: bitstream read errors, seed $(SEED)"
-	@{ $(call sim_run,tb_eng_model,$<,$(MODEL_DPI),$(SEED)) +MANIFEST=$(ENG_MODEL_BS_MANIFEST) \
-	   +DUMP=$(ENG_MODEL_BUILD)/diff $(ENG_MODEL_ARGS); echo $$? >$(ENG_MODEL_BUILD)/bs_status; } 2>&1 | \
-	   tee $(ENG_MODEL_BUILD)/bs_errors.log | \
-	   grep -E "^(stream .*FAILED|.*stops segment.*FAILED|FAIL|bitstream read errors|[0-9]+ (passed|streams))|Error|error" ; true
-	@test "$$(cat $(ENG_MODEL_BUILD)/status)" = 0 && grep -q "^[1-9][0-9]* passed, 0 failed" $(ENG_MODEL_BUILD)/sim.log && \
-	 test "$$(cat $(ENG_MODEL_BUILD)/bs_status)" = 0 && grep -q "^[1-9][0-9]* passed, 0 failed" $(ENG_MODEL_BUILD)/bs_errors.log
+	@$(call eng_model_run,bs_errors,$(ENG_MODEL_BS_MANIFEST),$(ENG_MODEL_BS_SHOW)); true
+	@status=0; for run in $(ENG_MODEL_RUNS) bs_errors; do \
+	  if test "$$(cat $(ENG_MODEL_BUILD)/$$run.status)" = 0 && \
+	     grep -q "^[1-9][0-9]* passed, 0 failed" $(ENG_MODEL_BUILD)/$$run.log; then :; else \
+	    echo "test_eng_model: run $$run FAILED, log $(ENG_MODEL_BUILD)/$$run.log"; status=1; fi; \
+	done; exit $$status
 
 UNIT_TESTS += test_eng_model
 
