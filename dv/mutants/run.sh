@@ -27,6 +27,15 @@ run_row() {
     echo "$id	gone	$file:$line no longer holds the drawn text"
     return
   fi
+  # Lint the faulty module, because a test that fails to build kills nothing
+  local folders
+  folders=$(cd "$copy" && for folder in rtl/*/; do printf -- '-y %s ' "$folder"; done)
+  # shellcheck disable=SC2086
+  if ! (cd "$copy" && "${VERILATOR:-verilator}" --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Irtl/hdr \
+    $folders "$file" --top-module "$(basename "$file" .v)") >"$copy/build.log" 2>&1; then
+    echo "$id	unbuilt	$file:$line $operator, the faulty module does not build"
+    return
+  fi
   if ! make -C "$copy" --no-print-directory "$test" BUILD="$copy/build" >"$copy/test.log" 2>&1; then
     echo "$id	killed	$file:$line $operator, by $test"
     return
@@ -102,6 +111,10 @@ prove_equivalent() {
   local copy=$1 file=$2 module=$3
   local folder=$copy/build/eqy
   mkdir -p "$folder"
+  # Take the submodules from the folders of each tree
+  local gold_folders gate_folders
+  gold_folders=$(for library in "$root"/rtl/*/; do printf -- '-y %s ' "${library%/}"; done)
+  gate_folders=$(for library in "$copy"/rtl/*/; do printf -- '-y %s ' "${library%/}"; done)
   # Map memories to registers and hide combinational names before matching.
   # Unnamed read ports are otherwise paired by their numbers, which shift when
   # the fault adds a port, and a loop variable's final value is no output.
@@ -113,11 +126,11 @@ select -set state t:* %x:+[Q] w:* %i
 rename -hide w:* @ports @state %u %d"
   cat >"$folder/proof.eqy" <<EOF
 [gold]
-read_slang -I $root/rtl/include --top $module $root/$file
+read_slang -I $root/rtl/include $gold_folders--top $module $root/$file
 $prepare
 
 [gate]
-read_slang -I $copy/rtl/include --top $module $copy/$file
+read_slang -I $copy/rtl/include $gate_folders--top $module $copy/$file
 $prepare
 
 [match *]
@@ -139,43 +152,90 @@ EOF
 export -f run_row prove_equivalent prove_step
 export work root limit
 
+# Take the waivers of the whole table, at most two, each naming a row of the table
+declare -A reason
+waived_rows=0
+while IFS=$'\t' read -r id text; do
+  [ "$id" = id ] || [ -z "$id" ] && continue
+  if ! awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$table"; then
+    echo "mutants: the waiver of $id names no row of the table"
+    exit 1
+  fi
+  reason[$id]=$text
+  waived_rows=$((waived_rows + 1))
+done <"$root/dv/mutants/waivers.tsv"
+if [ "$waived_rows" -gt 2 ]; then
+  echo "mutants: $waived_rows rows are waived, and at most two may be"
+  exit 1
+fi
+
+# Select the rows, every row of the table unless MUTANT_IDS names some
 rows=()
-skipped=0
-waived=0
+skipped=()
+table_rows=0
 if [ -n "$ids" ]; then
   echo "mutants: running only $ids"
+  for id in $ids; do
+    if ! awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$table"; then
+      echo "mutants: $id is no row of the table"
+      exit 1
+    fi
+  done
 fi
 while IFS=$'\t' read -r id class file line operator old new test; do
   [ "$id" = id ] && continue
+  table_rows=$((table_rows + 1))
   if [ -n "$ids" ] && ! grep -qw -- "$id" <<<"$ids"; then
     continue
   fi
-  reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$root/dv/mutants/waivers.tsv")
-  if [ -n "$reason" ]; then
-    echo "mutants: $id waived: $reason"
-    waived=$((waived + 1))
-    continue
-  fi
   if [ -n "$only" ] && ! grep -qw -- "$test" <<<"$only"; then
-    echo "mutants: $id skipped, $test is not yet in the mutant run"
-    skipped=$((skipped + 1))
+    echo "mutants: $id not run, $test is not in the mutant run"
+    skipped+=("$id")
     continue
   fi
   rows+=("$id" "$file" "$line" "$operator" "$old" "$new" "$test")
 done <"$table"
-
-if [ "${#rows[@]}" -eq 0 ]; then
+selected=$((${#rows[@]} / 7 + ${#skipped[@]}))
+if [ "$selected" -eq 0 ]; then
   echo "mutants: no row to run"
   exit 1
 fi
-results=$(printf '%s\0' "${rows[@]}" | xargs -0 -n 7 -P "$jobs" bash -c 'run_row "$@"' _)
-echo "$results" | sort | sed 's/^/mutants: /'
+echo "mutants: $selected of the $table_rows rows of the table selected, $waived_rows waived in the table"
 
-killed=$(grep -c $'\tkilled\t' <<<"$results")
-proved=$(grep -c $'\tproved\t' <<<"$results")
-unproved=$(grep -c $'\tunproved\t' <<<"$results")
-survived=$(grep -c $'\tsurvived\t' <<<"$results")
-gone=$(grep -c $'\tgone\t' <<<"$results")
-echo "mutants: $killed killed, $proved proved equivalent, $unproved not proved, $survived survived, $gone with their line gone, $waived waived, $skipped not run"
-[ "$survived" -eq 0 ] && [ "$unproved" -eq 0 ] && [ "$gone" -eq 0 ] &&
-  [ $((killed + proved)) -eq $((${#rows[@]} / 7)) ]
+# Run the rows, waived rows too, so that a waiver that is no longer needed shows
+results=
+if [ "${#rows[@]}" -gt 0 ]; then
+  results=$(printf '%s\0' "${rows[@]}" | xargs -0 -n 7 -P "$jobs" bash -c 'run_row "$@"' _)
+fi
+
+# Count each row once, a waived survivor as waived
+killed=0 proved=0 waived=0 survived=0 unproved=0 gone=0 broken=0 missing=0
+while IFS=$'\t' read -r id status detail; do
+  [ -z "$id" ] && continue
+  note=
+  if [ -n "${reason[$id]:-}" ]; then
+    case $status in
+      survived) status=waived note=", waived: ${reason[$id]}" ;;
+      killed | proved) note=", so its waiver is no longer needed" ;;
+    esac
+  fi
+  case $status in
+    killed) killed=$((killed + 1)) ;;
+    proved) proved=$((proved + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+    unproved) unproved=$((unproved + 1)) ;;
+    gone) gone=$((gone + 1)) ;;
+    unbuilt) broken=$((broken + 1)) ;;
+    *) echo "mutants: $id gave an unknown result: $status $detail"; missing=$((missing + 1)) ;;
+  esac
+  echo "mutants: $id	$status	$detail$note"
+done < <(sort <<<"$results")
+
+# A row that gave no result line fails the run too
+reported=$((killed + proved + waived + survived + unproved + gone + broken + missing))
+missing=$((missing + ${#rows[@]} / 7 - reported))
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $survived survived," \
+  "$unproved not proved, $gone with their line gone, $broken not built, $((${#skipped[@]} + missing)) not run," \
+  "of $selected rows selected, $table_rows rows in the table"
+[ $((killed + proved + waived)) -eq "$selected" ]
