@@ -696,6 +696,26 @@ def errors(encode, out):
                            "num_long_term_pics=e0")
         add(edit(base[:3], (33, lambda n, *_: sps_sets(n, three, lt3)), ('slice', rps_slice)))
 
+    # Predicted set of 16 pictures, past any DPB but within the 16 derived pictures the header path takes, and sets
+    # predicted from it that keep the reference picture. Entry 16 of the reference list is then its own picture, whose
+    # index wraps to entry 0 in four bits.
+    full = ([(1, 1)] * 2 + [(1, 0)] * 6, [(1, 0)] * 7)
+    keep = [(1, 1)] + [(0, 0)] * 4 + [(0, 1)] + [(0, 0)] * 10 + [(1, 1)]
+    wide = [st_rps_bits(*full), inter_rps_bits(1, 8, [(1, 1)] * 16), inter_rps_bits(1, 1, keep)]
+
+    def wide_sps(n, *_):
+        n.set('sps_max_dec_pic_buffering_minus1=e15')
+        sps_sets(n, wide)
+
+    def wide_slice(n, a, k):
+        if not n.has('short_term_ref_pic_set_sps_flag'):
+            return
+        if a <= 2:
+            set_rps(n, "short_term_ref_pic_set_sps_flag=1 short_term_ref_pic_set_idx=2'%d" % a)
+        else:
+            set_rps(n, F('short_term_ref_pic_set_sps_flag=0') + inter_rps_bits(1, 3, keep, delta_idx=2))
+    add(edit(base, (33, wide_sps), ('slice', wide_slice)))
+
     # Weighted prediction values out of range
     defaults = [0, 0]
     for text in ('e8 delta_chroma_log2_weight_denom=s0', 'e7 delta_chroma_log2_weight_denom=s1',
