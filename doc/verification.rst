@@ -227,8 +227,10 @@ first slice refers to, and stops when a picture record gives other values.
        their ranges, list modification of both lists, tile rows alone
    * - ``errors``
      - every range check of `Header checks` in the interface specification
-       that the cases reach, units cut inside a header, and a unit of
-       another layer
+       that the cases reach, units cut inside a header, a unit of another
+       layer, and a derived short-term set of 16 pictures (past any DPB,
+       but within the 16 derived pictures the header path takes) with sets
+       predicted from it in the SPS and in a slice header
    * - ``damaged``, ``reset``, ``size_large``, ``size_small``
      - missing and cut units, a reset in the middle of a job, and picture
        sizes one CTB over and at the limits of both builds
@@ -526,13 +528,85 @@ Mutants
 of the tree and runs the row's test, which must fail. The rows are
 deliberate test bugs drawn by ``dv/mutants/draw.py`` with ``shuf`` from a
 fixed random source, half in control logic, each with an operator from a
-fixed list, and they are never applied to the product. A row leaves the
-table only when it no longer builds or its line is gone, and a later draw
-only adds rows. The first 30 rows were drawn across the units. Six more
-were drawn with ``--add 6 --since v1.0`` on the lines of the coding tree,
-intra syntax and SPS parser that changed for 4:2:2 and 4:4:4. Two rows are
-waived in ``dv/mutants/waivers.tsv``, each with the reason it cannot change
-any output.
+fixed list, and they are never applied to the product. The first 30 rows
+were drawn across the units. M31 and M32 were drawn later in the places of
+M13 and M24, and six more were drawn with ``--add 6 --since v1.0`` on the
+lines of the coding tree, intra syntax and SPS parser that changed for
+4:2:2 and 4:4:4. The table holds 38 rows.
+
+Before the test, the run lints the faulty module in Verilator. A fault that
+does not build counts as not built and fails the run, because a test that
+fails to build kills nothing. A row whose drawn text is no longer found
+counts as gone and fails the run too.
+
+A row stays in the table for as long as the logic it was drawn on is in the
+design. When an edit moves the drawn line, the run finds the drawn text at
+the nearest line that holds it. When an edit rewrites the line or moves it
+to another file, the row follows it with the same operator and test. The
+table was edited in these ways since it was drawn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - edit of the table
+     - reason
+   * - M02
+     - drawn text rewritten, with the same operator on the same term
+     - the tile-width terms of the CTU walk were widened by one bit
+   * - M12, M27
+     - moved from ``nel_ctu.v`` to ``nel_ctu_ctl.v``
+     - the coding-tree phase control moved into ``nel_ctu_ctl``
+   * - M19
+     - moved from ``nel_ctu_cand.v`` to ``nel_ctu_cand_qt.v``
+     - the quadtree candidates were split out of ``nel_ctu_cand``
+   * - M07, M10, M23, M31
+     - line numbers only
+     - lines were added above them for 4:2:2 and 4:4:4
+   * - M13
+     - dropped, now restored on the line that does its job
+     - the bound of ``num_positive_pics`` changed from 16 to 15, each less
+       ``num_negative_pics``
+   * - M24
+     - dropped, now restored on the line that does its job
+     - the bypass decoder was split into the pattern walk, suffix and
+       level modules
+
+M13 and M24 were killed by their tests before they were dropped. They came
+back because a dropped row hides its fault from every later run while its
+logic is still in the design. Each has its own id, operator and test again.
+M13 is the greater-than to greater-or-equal fault on the bound of
+``num_positive_pics`` in ``nel_hdr_rps``. M24 clears the flag that marks
+the end of the second code of a pair, which ``t_be`` held in
+``nel_res_byp`` and ``node_second_end`` holds in ``nel_res_byp_walk``.
+M31 and M32 stay in the table as well.
+
+Waivers
+-------
+
+``dv/mutants/waivers.tsv`` may name at most two rows of the table, each
+with the reason it cannot change any output, and it names none in this
+revision. A waived row is applied and run like every other row. If it
+survives, it counts as waived and the run prints its reason. If it is
+killed or proved, it counts as such, and the run notes that its waiver is no
+longer needed. The run fails when the file names more than two rows or a
+row that is not in the table.
+
+M16 and M17 were waived as equivalent until this revision. M16 clears
+``cand_self`` in the negative walk of a predicted short-term set, so the
+entry of the reference picture itself reads entry ``ref_total`` of the
+reference deltas, taken in four bits, instead of a zero delta. From a
+reference set of at most 15 pictures that entry is the zero padding. The
+interface specification takes up to 16 derived pictures, however, and from
+a derived set of 16 pictures the index wraps to entry 0. A case of the
+``errors`` set of ``make test_hdr`` derives a set of 16 pictures and
+predicts from it in the SPS and in a slice header, and it kills M16. M17
+sets the sign of a band offset of zero magnitude in ``nel_ctu_sao``. The
+offset is zero with either sign, and the equivalence check now proves it,
+as the next section describes.
+
+Equivalent rows
+---------------
 
 A row whose fault cannot change any output is listed in
 ``dv/mutants/equivalent.tsv`` with the module that holds it. For such a row
@@ -542,9 +616,13 @@ module of the tree. The row counts as proved only when the proof passes,
 and a proof that fails or cannot run fails the run, as a survivor does.
 
 By default the proof is made with eqy, which reads both modules with Yosys
-and read_slang. Before matching, memories are mapped to registers and every
-name other than a port or a register output is hidden, so the two modules
-are compared at their ports and registers.
+and read_slang, and takes their submodules from the ``rtl`` folders of
+their own trees (``nel_ctu_byp`` for M17). Before matching, memories are
+mapped to registers and every name other than a port or a register output
+is hidden, so the two modules are compared at their ports and registers.
+The proof of M17 takes about a minute. With ``offset_neg = k >= 1`` in
+place of the fault, the same check fails on three bits of
+``rec_comp_words``.
 
 Where the modules agree only in the states that the module reaches, the row
 also names a bound checker whose assertions describe those states, and the
@@ -558,11 +636,9 @@ for every input that the assumptions allow. Because the assertions hold in
 every cycle after the first reset cycle, two copies that start from the
 same state stay in the same state. The check fails when the assumptions
 allow no state at all, and a check longer than ``MUTANT_PROOF_LIMIT``
-seconds (900) fails too. ``MUTANT_IDS`` limits a run to the rows it names
-(for example ``MUTANT_IDS="M32 M33" make mutants``) while you work on them.
+seconds (900) fails too.
 
-Of the 34 rows that are not waived, 32 are killed by their tests and two
-are proved equivalent. M32 adds a fifth pass to the loop in
+M32 adds a fifth pass to the loop in
 ``nel_res_byp_suffix`` that picks the raise rows of the four codes, and
 that pass writes an element that does not exist. It passes
 ``make test_res`` and eqy proves it equivalent.
@@ -591,3 +667,20 @@ and ``make test_ctu_errors``. With ``MUTANT_IDS="M32 M33"``,
 ``make mutants`` takes about five minutes, most of it in the two tests. The
 invariant proof of M33 takes about a second and its SAT check 30 to 40
 seconds.
+
+Running the table
+-----------------
+
+``make mutants`` runs every row of the table, and ``make ci`` runs it with
+the tests of ``MUTANT_TESTS``. A row whose test is not in that list counts
+as not run and fails the run. ``MUTANT_IDS`` limits a run to the rows it
+names (for example ``MUTANT_IDS="M32 M33" make mutants``) while you work on
+them, and an id that is not in the table fails the run. The last line gives
+the rows killed, proved equivalent, waived, survived, not proved, gone, not
+built and not run, and the number of rows selected and in the table. The run
+passes only when every selected row is killed, proved or waived.
+
+The whole table of 38 rows has not been run in this revision. A run of the
+four rows that changed (``MUTANT_IDS="M13 M24 M16 M17"``) killed M13 and M16
+with ``make test_hdr`` and M24 with ``make test_res``, and proved M17
+equivalent, with no row waived.
