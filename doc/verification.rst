@@ -683,4 +683,5 @@ passes only when every selected row is killed, proved or waived.
 The whole table of 38 rows has not been run in this revision. A run of the
 four rows that changed (``MUTANT_IDS="M13 M24 M16 M17"``) killed M13 and M16
 with ``make test_hdr`` and M24 with ``make test_res``, and proved M17
-equivalent, with no row waived.
+equivalent, with no row waived. A run of M32 and M33, made after the
+equivalence check began to read submodules, proved both again.
