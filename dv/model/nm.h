@@ -7,6 +7,17 @@
 #include <stddef.h>
 #include <setjmp.h>
 
+/* sps_range_extension() flags in syntax order */
+#define RANGE_TS_ROTATION 0
+#define RANGE_TS_CONTEXT 1
+#define RANGE_IMPLICIT_RDPCM 2
+#define RANGE_EXPLICIT_RDPCM 3
+#define RANGE_EXTENDED_PRECISION 4
+#define RANGE_INTRA_SMOOTHING_OFF 5
+#define RANGE_HIGH_PRECISION 6
+#define RANGE_PERSISTENT_RICE 7
+#define RANGE_BYPASS_ALIGNMENT 8
+
 /* Record types */
 #define REC_PICTURE 0x01
 #define REC_SCALING 0x02
@@ -209,7 +220,7 @@ typedef struct {
     int vui_present;
     vui_t vui;
     int ext_present, ext_range, ext_multilayer, ext_3d, ext_scc, ext_4bits;
-    /* sps_range_extension() flags in syntax order */
+    /* sps_range_extension() flags in syntax order, indexed by RANGE_* */
     int range_flags[9];
     /* derived */
     int sub_width, sub_height;

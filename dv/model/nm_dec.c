@@ -149,6 +149,10 @@ static void rec_picture(words_t *o, const sps_t *s, const pps_t *p, int nal_type
     put(&w[2], 10, 9, s->pic_h_ctb);
     put(&w[2], 19, 18, s->pic_size_ctb);
     put(&w[2], 37, 2, s->chroma_format_idc);
+    put(&w[2], 39, 1, s->range_flags[RANGE_TS_CONTEXT]);
+    put(&w[2], 40, 1, s->range_flags[RANGE_IMPLICIT_RDPCM]);
+    put(&w[2], 41, 1, s->range_flags[RANGE_EXPLICIT_RDPCM]);
+    put(&w[2], 42, 2, p->log2_max_ts_minus2);
     put(&w[2], 46, 6, nal_type);
     put(&w[2], 52, 3, tid);
     put(&w[2], 55, 4, p->id & 15);
@@ -163,6 +167,8 @@ static void rec_picture(words_t *o, const sps_t *s, const pps_t *p, int nal_type
     put(&w[3], 57, 4, p->ref_l0_default_minus1);
     put(&w[4], 0, 4, p->ref_l1_default_minus1);
     put(&w[4], 4, 1, no_rasl);
+    put(&w[4], 6, 1, s->range_flags[RANGE_TS_ROTATION]);
+    put(&w[4], 7, 1, s->range_flags[RANGE_INTRA_SMOOTHING_OFF]);
     emit(o, w, 5);
 }
 

@@ -777,7 +777,7 @@ int hdr_sps(bs_t *b, sps_t *s)
         s->ext_scc = bs_u(b, 1, s->ext_scc, "sps_scc_extension_flag");
         s->ext_4bits = bs_u(b, 4, s->ext_4bits, "sps_extension_4bits");
 
-        /* Parse the range extension; every one of its tools must be off */
+        /* Parse the range extension; only the transform-skip tools may be on */
         if (s->ext_range) {
             static const char *const names[9] = {
                 "transform_skip_rotation_enabled_flag", "transform_skip_context_enabled_flag",
@@ -786,10 +786,10 @@ int hdr_sps(bs_t *b, sps_t *s)
                 "high_precision_offsets_enabled_flag",  "persistent_rice_adaptation_enabled_flag",
                 "cabac_bypass_alignment_enabled_flag"};
             int tool_on = 0;
-            for (i = 0; i < 9; i++) {
+            for (i = 0; i < 9; i++)
                 s->range_flags[i] = (int)bs_u(b, 1, (uint32_t)s->range_flags[i], "%s", names[i]);
-                tool_on |= s->range_flags[i];
-            }
+            tool_on = s->range_flags[RANGE_EXTENDED_PRECISION] | s->range_flags[RANGE_HIGH_PRECISION] |
+                      s->range_flags[RANGE_PERSISTENT_RICE] | s->range_flags[RANGE_BYPASS_ALIGNMENT];
             if (tool_on && !b->wr)
                 return ERR_HDR_UNSUP;
         }
@@ -904,11 +904,14 @@ int hdr_pps(bs_t *b, pps_t *p)
         p->ext_scc = bs_u(b, 1, p->ext_scc, "pps_scc_extension_flag");
         p->ext_4bits = bs_u(b, 4, p->ext_4bits, "pps_extension_4bits");
 
-        /* Parse the range extension; every one of its tools must be off */
+        /* Parse the range extension; only the transform-skip size may be set */
         if (p->ext_range) {
-            if (p->ts_enabled)
+            if (p->ts_enabled) {
                 p->log2_max_ts_minus2 = (int)bs_ue(b, (uint32_t)p->log2_max_ts_minus2,
                                                    "log2_max_transform_skip_block_size_minus2");
+                if (!b->wr && p->log2_max_ts_minus2 > 3)
+                    return ERR_HDR_PARAM;
+            }
             p->cross_component = (int)bs_u(b, 1, (uint32_t)p->cross_component,
                                            "cross_component_prediction_enabled_flag");
             p->chroma_qp_lists = (int)bs_u(b, 1, (uint32_t)p->chroma_qp_lists,
@@ -927,8 +930,7 @@ int hdr_pps(bs_t *b, pps_t *p)
                 (int)bs_ue(b, (uint32_t)p->sao_scale_luma, "log2_sao_offset_scale_luma");
             p->sao_scale_chroma =
                 (int)bs_ue(b, (uint32_t)p->sao_scale_chroma, "log2_sao_offset_scale_chroma");
-            if (!b->wr && (p->log2_max_ts_minus2 || p->cross_component || p->sao_scale_luma ||
-                           p->sao_scale_chroma))
+            if (!b->wr && (p->cross_component || p->sao_scale_luma || p->sao_scale_chroma))
                 return ERR_HDR_UNSUP;
         }
         if (p->ext_scc)

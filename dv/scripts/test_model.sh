@@ -109,9 +109,9 @@ deep=$(cat "$dir"/rext/*.dec.trace | grep -c "^R 154 ")
 [ "$deep" -gt 0 ]
 check $? "cbf_cb and cbf_cr at trafoDepth 4 ($deep bins)"
 
-# A range extension tool that is on fails the header path with HDR_UNSUP
-tool=1
-while [ $tool -le 14 ]; do
+# A range extension tool other than the transform-skip tools fails the header
+# path with HDR_UNSUP
+for tool in 5 7 8 9 11 12 13 14; do
     f="$dir/rext/tool$tool.bin"
     rc=1
     if "$model" encode --seed $tool --chroma 3 --range-tool $tool -o "$f" 2>/dev/null; then
@@ -119,7 +119,23 @@ while [ $tool -le 14 ]; do
         echo "$out" | grep -q . && ! echo "$out" | grep -qv "error 0x14" && rc=0
     fi
     check $rc "range extension tool $tool rejected"
-    tool=$((tool + 1))
+done
+
+# A transform-skip tool passes the header path and lands in the picture record.
+# The slice data of these streams ignores the tool, so only the header result counts.
+for setting in "1 ts_rotation=1" "2 ts_context=1" "3 implicit_rdpcm=1" "4 explicit_rdpcm=1" \
+    "6 intra_smoothing_off=1" "10 ts_max_minus2=1"; do
+    # shellcheck disable=SC2086
+    set -- $setting
+    f="$dir/rext/tool$1.bin"
+    rc=1
+    if "$model" encode --seed "$1" --chroma 3 --range-tool "$1" -o "$f" 2>/dev/null; then
+        out=$("$model" decode "$f" --summary --records "$dir/rext/tool$1.hex")
+        echo "$out" | grep -q . && ! echo "$out" | grep -q "error 0x1[0-8]" &&
+            python3 "$here/ts_records.py" --expect "$2" "$dir/rext/tool$1.hex" \
+                >"$dir/rext/tool$1.log" 2>&1 && rc=0
+    fi
+    check $rc "range extension tool $1 accepted with $2 in the picture record"
 done
 
 # CuQpDeltaVal out of range fails with QP_DELTA, at the suffix prefix one after
