@@ -88,7 +88,10 @@
 #define CTX_GT1 124
 #define CTX_GT2 148
 #define CTX_CBF_CHROMA4 154
-#define CTX_COUNT 155
+#define CTX_SIG_TS 155
+#define CTX_RDPCM 157
+#define CTX_RDPCM_DIR 159
+#define CTX_COUNT 161
 
 #define TRM_EOS 0
 #define TRM_SUBSET 1

@@ -637,22 +637,29 @@ static int64_t rem_floor(int ones, int rice)
     return (1ll << (ones - 3 + rice)) + (2ll << rice);
 }
 
-/* Residual coding (H.265 7.3.8.11) */
+/* Residual coding (H.265 7.3.8.11). intra_mode is predModeIntra of the block, or -1 in an
+   inter CU. */
 static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int lower, int scan,
-                     int *ts_out)
+                     int intra_mode, int *ts_out)
 {
     const pps_t *p = P->p;
-    int n = 1 << log2, ts_allowed = p->ts_enabled && !P->tq_bypass && log2 == 2;
+    const int *range = P->s->range_flags;
+    int n = 1 << log2;
+    int ts_allowed = p->ts_enabled && !P->tq_bypass && log2 <= 2 + p->log2_max_ts_minus2;
+    int ts_ctx = range[RANGE_TS_CONTEXT];
+    int explicit_on = range[RANGE_EXPLICIT_RDPCM] && intra_mode < 0;
+    int implicit_on = range[RANGE_IMPLICIT_RDPCM] && (intra_mode == 10 || intra_mode == 26);
     int32_t gen[1024], lvl[1024];
-    int ts = 0, last_x = 0, last_y = 0, px, py, sx = 0, sy = 0, i, k;
+    int ts = 0, rdpcm = 0, rdpcm_dir = 0, one_sig_ctx = 0, hide_off;
+    int last_x = 0, last_y = 0, px, py, sx = 0, sy = 0, i, k;
     int last_sb, last_pos, nsb_log2 = log2 - 2;
     uint8_t csbf[8][8];
     int greater1_state = 1, first_sb_done = 0;
     (void)x0;
     (void)y0;
     if (P->cab.tr)
-        fprintf(P->cab.tr, "X %d %d %d %d %d %d\n", log2, cidx, scan, ts_allowed, P->tq_bypass,
-                p->sdh);
+        fprintf(P->cab.tr, "X %d %d %d %d %d %d %d %d %d\n", log2, cidx, scan, ts_allowed,
+                P->tq_bypass, p->sdh, ts_ctx, explicit_on, implicit_on);
     memset(lvl, 0, sizeof(int32_t) * (size_t)(n * n));
     memset(csbf, 0, sizeof csbf);
     if (P->enc) {
@@ -679,6 +686,15 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int lower, in
     if (ts_allowed)
         ts = bin_reg(P, CTX_TS + (cidx ? 1 : 0), PCT(P, 40));
     *ts_out = ts;
+
+    /* Explicit RDPCM of a transform-skipped or bypassed inter block */
+    if (explicit_on && (ts || P->tq_bypass)) {
+        rdpcm = bin_reg(P, CTX_RDPCM + (cidx ? 1 : 0), PCT(P, 50));
+        if (rdpcm)
+            rdpcm_dir = bin_reg(P, CTX_RDPCM_DIR + (cidx ? 1 : 0), PCT(P, 50));
+    }
+    one_sig_ctx = ts_ctx && (ts || P->tq_bypass);
+    hide_off = P->tq_bypass || (implicit_on && ts) || rdpcm;
 
     /* Last significant position prefixes and suffixes */
     {
@@ -776,7 +792,9 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int lower, in
             int xc = (xs << 2) + scan_pos[2][scan][k][0], yc = (ys << 2) + scan_pos[2][scan][k][1];
             if (csbf[xs][ys] && (k > 0 || !infer_dc)) {
                 int sctx;
-                if (log2 == 2) {
+                if (one_sig_ctx) {
+                    sctx = -1;
+                } else if (log2 == 2) {
                     static const uint8_t map[16] = {0, 1, 4, 5, 2, 3, 4, 5, 6, 6, 8, 8, 7, 7, 8, 8};
                     sctx = map[(yc << 2) + xc];
                 } else if (xc + yc == 0) {
@@ -807,7 +825,10 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int lower, in
                             sctx += 12;
                     }
                 }
-                sig[k] = bin_reg(P, CTX_SIG + (cidx ? 27 + sctx : sctx), abs_gen[k] != 0);
+                if (one_sig_ctx)
+                    sig[k] = bin_reg(P, CTX_SIG_TS + (cidx ? 1 : 0), abs_gen[k] != 0);
+                else
+                    sig[k] = bin_reg(P, CTX_SIG + (cidx ? 27 + sctx : sctx), abs_gen[k] != 0);
                 if (sig[k])
                     infer_dc = 0;
             } else {
@@ -850,7 +871,7 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int lower, in
             }
             greater1_state = g1ctx;
         }
-        sign_hidden = P->tq_bypass ? 0 : (last_sig - first_sig > 3);
+        sign_hidden = hide_off ? 0 : (last_sig - first_sig > 3);
         if (last_g1 != -1)
             g2[last_g1] = bin_reg(P, CTX_GT2 + ctx_set + (cidx ? 4 : 0), abs_gen[last_g1] > 2);
 
@@ -965,6 +986,8 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int lower, in
             put(&w[0], 44, 5, cnt);
             put(&w[0], 49, 1, ts);
             put(&w[0], 50, 1, lower);
+            put(&w[0], 51, 1, rdpcm);
+            put(&w[0], 52, 1, rdpcm_dir);
             if (cnt)
                 rec_emit(P, w, 1 + (cnt + 3) / 4);
         }
@@ -1102,24 +1125,29 @@ static void transform_unit(pic_t *P, cu_t *cu, int x0, int y0, int xb, int yb, i
     rec_emit(P, &w, 1);
     if (!(cbf_l || cbf_c))
         return;
-    if (cbf_l)
-        residual(P, x0, y0, log2, 0, 0,
-                 scan_idx(cu->intra, log2, 0, cf, cu->modes[part_of(cu, x0, y0)]), &ts);
+    if (cbf_l) {
+        int mode = cu->modes[part_of(cu, x0, y0)];
+        residual(P, x0, y0, log2, 0, 0, scan_idx(cu->intra, log2, 0, cf, mode),
+                 cu->intra ? mode : -1, &ts);
+    }
 
     /* Chroma blocks: Cb upper and lower, then Cr */
     if (cf == 3 || log2 > 2) {
         int log2c = cf == 3 ? log2 : log2 - 1;
-        int s = scan_idx(cu->intra, log2c, 1, cf, cu->chroma_modes[part_of(cu, x0, y0)]);
+        int mode = cu->chroma_modes[part_of(cu, x0, y0)];
+        int s = scan_idx(cu->intra, log2c, 1, cf, mode);
         for (c = 0; c < 2; c++)
             for (t = 0; t < blocks; t++)
                 if (cbf[c][t])
-                    residual(P, x0, y0 + (t << log2c), log2c, c + 1, t, s, &ts);
+                    residual(P, x0, y0 + (t << log2c), log2c, c + 1, t, s,
+                             cu->intra ? mode : -1, &ts);
     } else if (blk == 3) {
-        int s = scan_idx(cu->intra, 2, 1, cf, cu->chroma_modes[0]);
+        int mode = cu->chroma_modes[0];
+        int s = scan_idx(cu->intra, 2, 1, cf, mode);
         for (c = 0; c < 2; c++)
             for (t = 0; t < blocks; t++)
                 if (cbf[c][t])
-                    residual(P, xb, yb + (t << 2), 2, c + 1, t, s, &ts);
+                    residual(P, xb, yb + (t << 2), 2, c + 1, t, s, cu->intra ? mode : -1, &ts);
     }
 }
 

@@ -63,6 +63,8 @@ const uint8_t tab_init[3][CTX_COUNT] = {
         166, 182, 140, 227, 122, 197,
         /* coeff_abs_level_greater2_flag */ 138, 153, 136, 167, 152, 152,
         /* cbf_cb, cbf_cr at trafoDepth 4 */ 154,
+        /* sig_coeff_flag, transform-skip context */ 141, 111,
+        /* explicit_rdpcm_flag, explicit_rdpcm_dir_flag */ 139, 139, 139, 139,
     },
     {
         153, 185,
@@ -94,6 +96,8 @@ const uint8_t tab_init[3][CTX_COUNT] = {
         166, 167, 154, 167, 137, 182,
         107, 167, 91, 122, 107, 167,
         154,
+        140, 140,
+        139, 139, 139, 139,
     },
     {
         153, 160,
@@ -125,6 +129,8 @@ const uint8_t tab_init[3][CTX_COUNT] = {
         166, 167, 154, 152, 167, 182,
         107, 167, 91, 107, 107, 167,
         154,
+        140, 140,
+        139, 139, 139, 139,
     },
 };
 

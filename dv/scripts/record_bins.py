@@ -6,9 +6,11 @@ import sys
 
 REC_COEF = 0x14
 
-# Contexts of coded_sub_block_flag and sig_coeff_flag, which open a sub-block's bins
+# Contexts of coded_sub_block_flag and sig_coeff_flag, which open a sub-block's bins,
+# and the two transform-skip sig_coeff_flag contexts
 CTX_CSBF = 78
 CTX_GT1 = 124
+CTX_SIG_TS = (155, 156)
 
 
 def read_jobs(path, parse):
@@ -73,7 +75,8 @@ def trace_runs(path):
         elif kind in ("R", "B", "T"):
             bins += 1
             jobs[current][1] = bins
-            if kind == "R" and CTX_CSBF <= int(line.split()[1]) < CTX_GT1:
+            ctx = int(line.split()[1]) if kind == "R" else -1
+            if CTX_CSBF <= ctx < CTX_GT1 or ctx in CTX_SIG_TS:
                 jobs[current][2].add(bins)
         elif kind == "X":
             start = bins
