@@ -350,6 +350,11 @@ typedef struct {
     int chroma, bitdepth_c, range_ext;
     /* --random also draws the three above */
     int random_format;
+    /* transform-skip range-extension tools; ts_max_log2 is Log2MaxTransformSkipSize, 0 when
+       not given */
+    int ts_rotation, ts_context, implicit_rdpcm, explicit_rdpcm, intra_smoothing_off, ts_max_log2;
+    /* draw the six tools above from a generator of their own */
+    int random_ts_tools;
     /* damage: turn on range extension tool N, 1 to 9 in the SPS, 10 to 14 in the PPS */
     int range_tool;
     /* damage: separate_colour_plane_flag in a 4:4:4 SPS */

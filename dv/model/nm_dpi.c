@@ -80,7 +80,9 @@ static const struct {
     FIELD(inter),        FIELD(epb_start),   FIELD(pcm_min),       FIELD(pcm_max),
     FIELD(pcm_bits_luma), FIELD(pcm_bits_chroma), FIELD(chroma),     FIELD(bitdepth_c),
     FIELD(range_ext),    FIELD(range_tool),   FIELD(separate_planes),
-    FIELD(qp_delta_over),
+    FIELD(qp_delta_over), FIELD(ts_rotation), FIELD(ts_context), FIELD(implicit_rdpcm),
+    FIELD(explicit_rdpcm), FIELD(intra_smoothing_off), FIELD(ts_max_log2),
+    FIELD(random_ts_tools),
 #undef FIELD
 };
 

@@ -131,12 +131,37 @@ static int chroma_bitdepth(const encp_t *p)
     return p->bitdepth_c ? p->bitdepth_c : p->bitdepth;
 }
 
+/* Any transform-skip tool, which writes both range extensions */
+static int ts_tools(const encp_t *p)
+{
+    return p->ts_rotation || p->ts_context || p->implicit_rdpcm || p->explicit_rdpcm ||
+           p->intra_smoothing_off || p->ts_max_log2 || p->random_ts_tools;
+}
+
+/* Draw the transform-skip tools from a generator of their own, so the other draws of the
+   seed stay as they are */
+static void randomize_ts_tools(encp_t *p)
+{
+    uint64_t r = p->seed * 0x9E3779B97F4A7C15ull + 0x5DEECE66Dull;
+    int top = p->log2_max_tb < 5 ? p->log2_max_tb : 5;
+    p->ts_rotation = rng_pct(&r, 50);
+    p->ts_context = rng_pct(&r, 50);
+    p->implicit_rdpcm = rng_pct(&r, 50);
+    p->explicit_rdpcm = rng_pct(&r, 50);
+    p->intra_smoothing_off = rng_pct(&r, 50);
+    p->ts_max_log2 = rng_pct(&r, 60) ? rng_range(&r, 2, top < 2 ? 2 : top) : 0;
+    if (p->ts_max_log2 || rng_pct(&r, 50))
+        p->tskip = 1;
+    if (rng_pct(&r, 30))
+        p->tq_bypass = 1;
+}
+
 /* Main or Main 10, or the format range extensions profile with its constraint flags */
 static void gen_ptl(ptl_t *t, const encp_t *p)
 {
     int bitdepth = p->bitdepth > chroma_bitdepth(p) ? p->bitdepth : chroma_bitdepth(p);
     memset(t, 0, sizeof *t);
-    if (p->chroma == 1 && bitdepth <= 10 && !p->range_ext) {
+    if (p->chroma == 1 && bitdepth <= 10 && !p->range_ext && !ts_tools(p)) {
         t->profile_idc = bitdepth > 8 ? 2 : 1;
         t->compat = (1u << (31 - t->profile_idc)) | (bitdepth > 8 ? 0 : (1u << (31 - 2)));
     } else {
@@ -365,6 +390,15 @@ static void make_sps(sps_t *s, const encp_t *p, uint64_t *r)
     }
     if (p->range_tool >= 1 && p->range_tool <= 9)
         s->range_flags[p->range_tool - 1] = 1;
+    if (ts_tools(p)) {
+        s->ext_present = 1;
+        s->ext_range = 1;
+        s->range_flags[RANGE_TS_ROTATION] = p->ts_rotation;
+        s->range_flags[RANGE_TS_CONTEXT] = p->ts_context;
+        s->range_flags[RANGE_IMPLICIT_RDPCM] = p->implicit_rdpcm;
+        s->range_flags[RANGE_EXPLICIT_RDPCM] = p->explicit_rdpcm;
+        s->range_flags[RANGE_INTRA_SMOOTHING_OFF] = p->intra_smoothing_off;
+    }
     sps_derive(s);
 }
 
@@ -444,6 +478,14 @@ static void make_pps(pps_t *q, const sps_t *s, const encp_t *p, uint64_t *r)
     if (p->range_tool == 10) {
         q->ts_enabled = 1;
         q->log2_max_ts_minus2 = 1;
+    }
+    if (ts_tools(p)) {
+        q->ext_present = 1;
+        q->ext_range = 1;
+    }
+    if (p->ts_max_log2) {
+        q->ts_enabled = 1;
+        q->log2_max_ts_minus2 = p->ts_max_log2 - 2;
     }
     q->cross_component = p->range_tool == 11;
     q->chroma_qp_lists = p->range_tool == 12;
@@ -644,6 +686,8 @@ int enc_stream(const encp_t *params, bytes_t *out)
     /* Pick the largest transform that fits the CTB */
     if (p.log2_max_tb > p.log2_ctb && p.log2_ctb >= p.log2_min_tb)
         p.log2_max_tb = p.log2_ctb;
+    if (p.random_ts_tools)
+        randomize_ts_tools(&p);
     pcm_top = p.log2_ctb < 5 ? p.log2_ctb : 5;
     if (p.width <= 0 || p.height <= 0 || (p.width % (1 << p.log2_min_cb)) ||
         (p.height % (1 << p.log2_min_cb)) || p.log2_min_tb >= p.log2_min_cb ||
@@ -654,7 +698,8 @@ int enc_stream(const encp_t *params, bytes_t *out)
         p.pcm_bits_luma > p.bitdepth || p.pcm_bits_chroma > chroma_bitdepth(&p) ||
         p.chroma < 0 || p.chroma > 3 || p.bitdepth < 8 || p.bitdepth > 16 ||
         chroma_bitdepth(&p) < 8 || chroma_bitdepth(&p) > 16 ||
-        (p.separate_planes && p.chroma != 3)) {
+        (p.separate_planes && p.chroma != 3) ||
+        (p.ts_max_log2 && (p.ts_max_log2 < 2 || p.ts_max_log2 > 7))) {
         free(s);
         free(q);
         return -1;

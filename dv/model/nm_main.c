@@ -295,6 +295,20 @@ static int cmd_encode(int argc, char **argv)
             p.range_ext = 1;
         else if (!strcmp(a, "--range-tool"))
             p.range_tool = atoi(v), i++;
+        else if (!strcmp(a, "--ts-rotation"))
+            p.ts_rotation = 1;
+        else if (!strcmp(a, "--ts-context"))
+            p.ts_context = 1;
+        else if (!strcmp(a, "--implicit-rdpcm"))
+            p.implicit_rdpcm = 1;
+        else if (!strcmp(a, "--explicit-rdpcm"))
+            p.explicit_rdpcm = 1;
+        else if (!strcmp(a, "--intra-smoothing-off"))
+            p.intra_smoothing_off = 1;
+        else if (!strcmp(a, "--ts-max-log2"))
+            p.ts_max_log2 = atoi(v), i++;
+        else if (!strcmp(a, "--random-ts-tools"))
+            p.random_ts_tools = 1;
         else if (!strcmp(a, "--separate-planes"))
             p.separate_planes = 1;
         else if (!strcmp(a, "--qp-delta-value"))
