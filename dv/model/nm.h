@@ -381,6 +381,10 @@ typedef struct {
 /* Rare syntax seen by the slice data walker, for cover points */
 typedef struct {
     uint64_t escape_at[4], escape_two_groups, escape_longest, sign_hidden;
+    /* transform-skip tools: skipped blocks above 4x4, explicit RDPCM flags coded and set,
+       sub-blocks that keep every sign under implicit or explicit RDPCM although their
+       scan distance would hide one, and transform-skip sig_coeff_flag bins */
+    uint64_t ts_large, rdpcm_coded, rdpcm_set, sign_kept_implicit, sign_kept_explicit, sig_ts_bins;
 } walk_stats_t;
 extern walk_stats_t walk_stats;
 

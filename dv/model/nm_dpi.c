@@ -133,6 +133,18 @@ long long nelmodel_walk_count(const char *name)
         return (long long)walk_stats.escape_longest;
     if (!strcmp(name, "sign_hidden"))
         return (long long)walk_stats.sign_hidden;
+    if (!strcmp(name, "ts_large"))
+        return (long long)walk_stats.ts_large;
+    if (!strcmp(name, "rdpcm_coded"))
+        return (long long)walk_stats.rdpcm_coded;
+    if (!strcmp(name, "rdpcm_set"))
+        return (long long)walk_stats.rdpcm_set;
+    if (!strcmp(name, "sign_kept_implicit"))
+        return (long long)walk_stats.sign_kept_implicit;
+    if (!strcmp(name, "sign_kept_explicit"))
+        return (long long)walk_stats.sign_kept_explicit;
+    if (!strcmp(name, "sig_ts_bins"))
+        return (long long)walk_stats.sig_ts_bins;
     return -1;
 }
 

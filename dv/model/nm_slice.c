@@ -686,12 +686,16 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int lower, in
     if (ts_allowed)
         ts = bin_reg(P, CTX_TS + (cidx ? 1 : 0), PCT(P, 40));
     *ts_out = ts;
+    if (ts && log2 > 2)
+        walk_stats.ts_large++;
 
     /* Explicit RDPCM of a transform-skipped or bypassed inter block */
     if (explicit_on && (ts || P->tq_bypass)) {
         rdpcm = bin_reg(P, CTX_RDPCM + (cidx ? 1 : 0), PCT(P, 50));
         if (rdpcm)
             rdpcm_dir = bin_reg(P, CTX_RDPCM_DIR + (cidx ? 1 : 0), PCT(P, 50));
+        walk_stats.rdpcm_coded++;
+        walk_stats.rdpcm_set += (uint64_t)rdpcm;
     }
     one_sig_ctx = ts_ctx && (ts || P->tq_bypass);
     hide_off = P->tq_bypass || (implicit_on && ts) || rdpcm;
@@ -825,9 +829,10 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int lower, in
                             sctx += 12;
                     }
                 }
-                if (one_sig_ctx)
+                if (one_sig_ctx) {
                     sig[k] = bin_reg(P, CTX_SIG_TS + (cidx ? 1 : 0), abs_gen[k] != 0);
-                else
+                    walk_stats.sig_ts_bins++;
+                } else
                     sig[k] = bin_reg(P, CTX_SIG + (cidx ? 27 + sctx : sctx), abs_gen[k] != 0);
                 if (sig[k])
                     infer_dc = 0;
@@ -872,6 +877,12 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int lower, in
             greater1_state = g1ctx;
         }
         sign_hidden = hide_off ? 0 : (last_sig - first_sig > 3);
+        if (p->sdh && !P->tq_bypass && last_sig - first_sig > 3) {
+            if (rdpcm)
+                walk_stats.sign_kept_explicit++;
+            else if (implicit_on && ts)
+                walk_stats.sign_kept_implicit++;
+        }
         if (last_g1 != -1)
             g2[last_g1] = bin_reg(P, CTX_GT2 + ctx_set + (cidx ? 4 : 0), abs_gen[last_g1] > 2);
 

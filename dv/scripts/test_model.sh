@@ -62,7 +62,8 @@ generated() {
     [ -z "$msg" ]
     check $? "ffmpeg $name $(echo "$msg" | head -1)"
     "$model" decode "$f" --trace "$folder/$name.dec.trace" --records "$folder/$name.hex" \
-        --record-bins "$folder/$name.bins" --summary >"$folder/$name.summary"
+        --record-bins "$folder/$name.bins" --headers "$folder/$name.headers" \
+        --summary >"$folder/$name.summary"
     rc=$?
     cmp -s "$folder/$name.enc.trace" "$folder/$name.dec.trace" || rc=1
     check $rc "model round trip $name"
@@ -121,8 +122,7 @@ for tool in 5 7 8 9 11 12 13 14; do
     check $rc "range extension tool $tool rejected"
 done
 
-# A transform-skip tool passes the header path and lands in the picture record.
-# The slice data of these streams ignores the tool, so only the header result counts.
+# A transform-skip tool decodes and lands in the picture record
 for setting in "1 ts_rotation=1" "2 ts_context=1" "3 implicit_rdpcm=1" "4 explicit_rdpcm=1" \
     "6 intra_smoothing_off=1" "10 ts_max_minus2=1"; do
     # shellcheck disable=SC2086
@@ -131,11 +131,114 @@ for setting in "1 ts_rotation=1" "2 ts_context=1" "3 implicit_rdpcm=1" "4 explic
     rc=1
     if "$model" encode --seed "$1" --chroma 3 --range-tool "$1" -o "$f" 2>/dev/null; then
         out=$("$model" decode "$f" --summary --records "$dir/rext/tool$1.hex")
-        echo "$out" | grep -q . && ! echo "$out" | grep -q "error 0x1[0-8]" &&
+        echo "$out" | grep -q . && ! echo "$out" | grep -qv "error 0x00" &&
             python3 "$here/ts_records.py" --expect "$2" "$dir/rext/tool$1.hex" \
                 >"$dir/rext/tool$1.log" 2>&1 && rc=0
     fi
     check $rc "range extension tool $1 accepted with $2 in the picture record"
+done
+
+# Transform-skip tools: each alone and all together in every format, intra and inter, at
+# 8, 10 and 12 bits (largest transform-skip size 8x8, 16x16 and 32x32), with quantization
+# groups so that a syntax slip soon breaks the CuQpDeltaVal range under ffmpeg
+rm -rf "$dir/ts"
+mkdir -p "$dir/ts"
+echo "test_model: generated streams with the transform-skip tools"
+for chroma in 1 2 3; do
+    for depth in 8 10 12; do
+        max=$((depth / 2 - 1))
+        for kind in intra inter; do
+            extra="--qp-delta --density 50"
+            [ $kind = inter ] && extra="$extra --inter --frames 3"
+            for tool in rotation context implicit explicit smoothing max all; do
+                case $tool in
+                rotation) tools="--tskip --ts-rotation" ;;
+                context) tools="--tskip --bypass --ts-context" ;;
+                implicit) tools="--tskip --bypass --implicit-rdpcm" ;;
+                explicit) tools="--tskip --bypass --explicit-rdpcm" ;;
+                smoothing) tools="--intra-smoothing-off" ;;
+                max) tools="--ts-max-log2 $max" ;;
+                all) tools="--ts-rotation --ts-context --implicit-rdpcm --explicit-rdpcm \
+                    --intra-smoothing-off --ts-max-log2 $max --bypass" ;;
+                esac
+                # shellcheck disable=SC2086
+                generated "$dir/ts" "${tool}_c${chroma}_b${depth}_$kind" --seed $((chroma * 100 + depth)) \
+                    --chroma $chroma --bitdepth $depth $extra $tools
+            done
+        done
+    done
+done
+
+# Transform-skip tools drawn from the seed, over random formats and the Main draws
+i=1
+while [ $i -le 24 ]; do
+    generated "$dir/ts" "random_format_seed$i" --seed $i --random-format --random-ts-tools
+    i=$((i + 1))
+done
+i=1
+while [ $i -le 8 ]; do
+    generated "$dir/ts" "random_seed$i" --seed $i --random --random-ts-tools
+    i=$((i + 1))
+done
+python3 "$here/ts_records.py" --headers-of --lib "$(dirname "$model")/libnelmodel.so" --require \
+    "$dir"/ts/*.hex >"$dir/ts_records.log" 2>&1
+check $? "transform-skip fields, RDPCM bits and cover points of generated streams (see $dir/ts_records.log)"
+python3 "$here/rext_records.py" "$dir"/ts/*.hex >"$dir/ts_rext_records.log" 2>&1
+check $? "format rules of the transform-skip streams (see $dir/ts_rext_records.log)"
+
+# A decoder that ignored a tool would lose step: with the tool's parameter set bit flipped,
+# the stream must fail or give other CTU records. The rotation and smoothing flags change
+# no syntax, so their flip must keep the CTU records.
+ctu_section() {
+    awk '/^# ctu/ { keep = 1; next } /^# job/ { keep = 0 } keep' "$1"
+}
+for setting in "context_c3_b10_intra transform_skip_context_enabled_flag 0 differ" \
+    "implicit_c1_b8_intra implicit_rdpcm_enabled_flag 0 differ" \
+    "implicit_c2_b12_intra implicit_rdpcm_enabled_flag 0 differ" \
+    "explicit_c2_b12_inter explicit_rdpcm_enabled_flag 0 differ" \
+    "explicit_c3_b8_inter explicit_rdpcm_enabled_flag 0 differ" \
+    "max_c1_b8_intra log2_max_transform_skip_block_size_minus2 2 differ" \
+    "rotation_c3_b8_inter transform_skip_context_enabled_flag 0 differ" \
+    "rotation_c3_b8_inter implicit_rdpcm_enabled_flag 0 differ" \
+    "rotation_c3_b8_inter explicit_rdpcm_enabled_flag 0 differ" \
+    "all_c2_b10_inter transform_skip_rotation_enabled_flag 0 same" \
+    "all_c2_b10_inter intra_smoothing_disabled_flag 0 same"; do
+    # shellcheck disable=SC2086
+    set -- $setting
+    f="$dir/ts/$1.bin"
+    g="$dir/ts/flip_$1_$2.bin"
+    rc=1
+    if python3 "$here/flip_header.py" --model "$model" "$f" "$g" "$2" "$3" >"${g%.bin}.log" 2>&1; then
+        out=$("$model" decode "$g" --summary --records "${g%.bin}.hex")
+        ctu_section "$dir/ts/$1.hex" >"${g%.bin}.before"
+        ctu_section "${g%.bin}.hex" >"${g%.bin}.after"
+        if [ "$4" = same ]; then
+            ! echo "$out" | grep -qv "error 0x00" && cmp -s "${g%.bin}.before" "${g%.bin}.after" && rc=0
+        else
+            echo "$out" | grep -qv "error 0x00" || ! cmp -s "${g%.bin}.before" "${g%.bin}.after" && rc=0
+        fi
+    fi
+    check $rc "$1 with $2 flipped: CTU records $4"
+done
+
+# Log2MaxTransformSkipSize above 32 fails the PPS with HDR_PARAM
+f="$dir/ts/flip_max_param.bin"
+rc=1
+out=
+if python3 "$here/flip_header.py" --model "$model" "$dir/ts/max_c3_b12_intra.bin" "$f" \
+    log2_max_transform_skip_block_size_minus2 4 >"${f%.bin}.log" 2>&1; then
+    out=$("$model" decode "$f" --summary)
+fi
+echo "$out" | grep -q . && ! echo "$out" | grep -qv "error 0x11" && rc=0
+check $rc "log2_max_transform_skip_block_size_minus2 of 4 rejected"
+for n in 6 7; do
+    f="$dir/ts/max_param$n.bin"
+    rc=1
+    if "$model" encode --seed $n --ts-max-log2 $n -o "$f" 2>/dev/null; then
+        out=$("$model" decode "$f" --summary)
+        echo "$out" | grep -q . && ! echo "$out" | grep -qv "error 0x11" && rc=0
+    fi
+    check $rc "log2_max_transform_skip_block_size_minus2 of $((n - 2)) rejected"
 done
 
 # CuQpDeltaVal out of range fails with QP_DELTA, at the suffix prefix one after
