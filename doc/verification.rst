@@ -390,6 +390,53 @@ Read from the model's records, the libx265 sets reach the ``PART_NxN``,
 5001 and 6001 add PCM in both formats and both ``CuQpDeltaVal`` ends, and
 ``random_rext_depth4`` adds the depth 4 cbfs.
 
+Reference model checks
+======================
+
+``make test_model`` checks the reference model on its own, with ffmpeg as
+the independent decoder. Its stream sets and their checks are listed below,
+and ``dv/model/README.rst`` gives the details. ffmpeg with ``-err_detect
+explode`` must decode a stream without a message, the header trace of the
+model must equal ffmpeg's ``trace_headers`` field by field with its bit
+positions, the decoder's bin trace must equal the encoder's (round trip),
+and the record bin counts are checked with ``dv/scripts/record_bins.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - streams
+     - checks
+   * - natural libx265 streams, 4:2:0 at 8 bits and 4:2:2 and 4:4:4 at 8,
+       10 and 12 bits
+     - decode without error, header trace, 4:2:2 and 4:4:4 record rules
+       (``dv/scripts/rext_records.py``)
+   * - 40 ``--random`` seeds and 40 ``--random-format`` seeds, and fixed
+       4:2:2 and 4:4:4 settings of deep transform trees, PCM and low QPs
+     - ffmpeg, header trace, round trip, record bin counts; record rules and
+       their cover points for the 4:2:2 and 4:4:4 sets
+   * - 126 transform-skip streams (each of the six tools alone and all
+       together, three chroma formats, intra and inter, 8, 10 and 12 bits,
+       with ``cu_qp_delta``) and 32 ``--random-ts-tools`` seeds
+     - ffmpeg, header trace, round trip, record bin counts, record rules,
+       picture record fields against the header trace, RDPCM and
+       transform-skip bits of the coefficient records, and the tools' cover
+       points (``dv/scripts/ts_records.py``)
+   * - 11 of those streams with one tool flag flipped in the SPS or PPS
+     - fail or give other CTU records (for the rotation and smoothing flags,
+       the same CTU records)
+   * - ``--range-tool`` streams, unsupported formats and bit depths, PPS
+       transform-skip sizes above 32x32, ``CuQpDeltaVal`` just out of range
+     - ``HDR_UNSUP``, ``HDR_PARAM`` and ``QP_DELTA`` where the interface
+       specification gives them, and decoding without error for the six
+       transform-skip tools
+
+The encoder and the decoder of the model share one syntax walker, so a rule
+that both apply wrongly passes the round trip and is found only by ffmpeg.
+ffmpeg reports few slips in the slice data by itself. It reports a
+``CuQpDeltaVal`` out of range, which a slip soon produces, so the
+transform-skip streams all code ``cu_qp_delta``. The flipped-flag cases show
+that the decoder reads each tool flag, which the round trip cannot show.
+
 Coverage
 ========
 
