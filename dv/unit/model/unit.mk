@@ -5,3 +5,8 @@ UNIT_TESTS += test_model
 
 test_model: $(NELMODEL) $(NELMODEL_SO)
 	$(ROOT)/dv/scripts/test_model.sh $(NELMODEL) $(BUILD)/model
+
+# Transform-skip rules planted wrong in copies of the model, each of which ffmpeg must find
+.PHONY: test_model_mutants
+test_model_mutants:
+	python3 $(ROOT)/dv/scripts/model_mutants.py $(MODEL_DIR) $(BUILD)/model_mutants 2
