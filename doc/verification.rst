@@ -436,6 +436,12 @@ ffmpeg reports few slips in the slice data by itself. It reports a
 ``CuQpDeltaVal`` out of range, which a slip soon produces, so the
 transform-skip streams all code ``cu_qp_delta``. The flipped-flag cases show
 that the decoder reads each tool flag, which the round trip cannot show.
+``make test_model_mutants`` plants 11 wrong transform-skip rules, one at a
+time, in copies of the model and requires ffmpeg to report at least one of
+the 90 fixed streams that each copy encodes. All 11 are found, the weakest
+(``explicit_rdpcm_dir_flag`` coded after every ``explicit_rdpcm_flag``) in one
+stream only, so a rule that the walker applies to few blocks can pass
+unseen.
 
 Coverage
 ========
