@@ -29,6 +29,11 @@
 `define SPSF_LT_PRESENT   86
 `define SPSF_NUM_LT       92:87
 `define SPSF_CHROMA       94:93
+`define SPSF_TS_ROTATION  95
+`define SPSF_TS_CONTEXT   96
+`define SPSF_IMPLICIT     97
+`define SPSF_EXPLICIT     98
+`define SPSF_SMOOTHING    99
 
 // PPS field word
 `define PPSF_SPS_ID       3:0
@@ -65,6 +70,7 @@
 `define PPSF_LISTS_MOD    71
 `define PPSF_PML          74:72
 `define PPSF_HDR_EXT      75
+`define PPSF_TS_MAX       77:76
 
 // Slot layout in 128-bit words
 `define SPS_STRIDE        216

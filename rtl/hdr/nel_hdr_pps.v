@@ -419,14 +419,15 @@ module nel_hdr_pps #(
         end
       end
 
-      // Check that every range extension tool is off
+      // Keep the transform skip size and refuse the other range extension tools
       S_RANGE_TS: begin
         el_valid = 1'b1;
         el_kind  = KIND_UE;
         if (el_done) begin
-          if (el_value != 32'd0) begin
-            fail(`NEL_ERR_HDR_UNSUP);
+          if (el_value > 32'd3) begin
+            fail(`NEL_ERR_HDR_PARAM);
           end else begin
+            fields_next[`PPSF_TS_MAX] = el_value[1:0];
             state_next = S_RANGE_FLAGS;
           end
         end

@@ -56,6 +56,17 @@ module nel_hdr_sps #(
   localparam KIND_U = 2'd0;
   localparam KIND_UE = 2'd1;
 
+  // SPS range extension flags within their 9-bit element
+  localparam RANGE_ROTATION = 8;
+  localparam RANGE_CONTEXT = 7;
+  localparam RANGE_IMPLICIT = 6;
+  localparam RANGE_EXPLICIT = 5;
+  localparam RANGE_EXTENDED = 4;
+  localparam RANGE_SMOOTHING = 3;
+  localparam RANGE_HIGH_OFFSETS = 2;
+  localparam RANGE_RICE = 1;
+  localparam RANGE_ALIGNMENT = 0;
+
   localparam S_IDLE = 6'd0;
   localparam S_HEAD = 6'd1;
   localparam S_PTL_WAIT = 6'd2;
@@ -596,14 +607,20 @@ module nel_hdr_sps #(
         end
       end
 
-      // Check that every range extension tool is off
+      // Keep the transform-skip tools and refuse the other range extension tools
       S_RANGE: begin
         el_valid = 1'b1;
         el_bits  = 6'd9;
         if (el_done) begin
-          if (el_value[8:0] != 9'd0) begin
+          if (el_value[RANGE_EXTENDED] || el_value[RANGE_HIGH_OFFSETS] || el_value[RANGE_RICE] ||
+              el_value[RANGE_ALIGNMENT]) begin
             fail(`NEL_ERR_HDR_UNSUP);
           end else begin
+            fields_next[`SPSF_TS_ROTATION] = el_value[RANGE_ROTATION];
+            fields_next[`SPSF_TS_CONTEXT] = el_value[RANGE_CONTEXT];
+            fields_next[`SPSF_IMPLICIT] = el_value[RANGE_IMPLICIT];
+            fields_next[`SPSF_EXPLICIT] = el_value[RANGE_EXPLICIT];
+            fields_next[`SPSF_SMOOTHING] = el_value[RANGE_SMOOTHING];
             state_next = S_WRITE;
           end
         end

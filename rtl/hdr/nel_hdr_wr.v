@@ -163,7 +163,11 @@ module nel_hdr_wr #(
     pps_id[3:0],
     pic_tid,
     pic_nal_type,
-    7'd0,
+    2'd0,
+    pps_fields[`PPSF_TS_MAX],
+    sps_fields[`SPSF_EXPLICIT],
+    sps_fields[`SPSF_IMPLICIT],
+    sps_fields[`SPSF_TS_CONTEXT],
     sps_fields[`SPSF_CHROMA],
     pic_size,
     pic_h_ctb,
@@ -179,7 +183,14 @@ module nel_hdr_wr #(
     pps_fields[`PPSF_INIT_QP],
     poc
   };
-  wire [63:0] pic_w4 = {59'd0, no_rasl, pps_fields[`PPSF_REF_L1]};
+  wire [63:0] pic_w4 = {
+    56'd0,
+    sps_fields[`SPSF_SMOOTHING],
+    sps_fields[`SPSF_TS_ROTATION],
+    1'b0,
+    no_rasl,
+    pps_fields[`PPSF_REF_L1]
+  };
 
   // Tiles record words
   wire [4:0] cols_m1 = pps_fields[`PPSF_COLS];
