@@ -244,3 +244,32 @@ bind nel_hdr nel_hdr_chk #(
     .state_reg(u_job.state_reg),
     .entry_limit(entry_limit)
 );
+
+// Parameter-set copies of the picture
+module nel_hdr_pic_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  4:0] state_reg,
+    input logic [127:0] sps_reg,
+    input logic [127:0] pps_reg
+);
+
+  localparam logic [4:0] S_RD_PPS = 5'd1;
+  localparam logic [4:0] S_SPS_WAIT = 5'd4;
+
+  // The copies change only while a picture starts, so a parameter set parsed later reaches no record of the picture
+  a_pps_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(pps_reg) |-> $past(state_reg) == S_RD_PPS);
+
+  a_sps_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(sps_reg) |-> $past(state_reg) == S_SPS_WAIT);
+
+endmodule
+
+bind nel_hdr_pic nel_hdr_pic_chk u_nel_hdr_pic_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state_reg(state_reg),
+    .sps_reg(sps_reg),
+    .pps_reg(pps_reg)
+);
