@@ -205,6 +205,9 @@ The model decodes the 4:2:2 and 4:4:4 streams of the ``natural``,
 is its own. As a check on the model, ``make_streams.py`` also reads
 ``chroma_format_idc`` and both bit depths from the SPS that each job's
 first slice refers to, and stops when a picture record gives other values.
+For the ``ts_tools`` and ``ts_resend`` sets it also stops when the
+transform-skip fields of a picture record differ from the values that the
+crafted SPS and PPS in force at the job's first slice set.
 
 .. list-table::
    :header-rows: 1
@@ -243,15 +246,37 @@ first slice refers to, and stops when a picture record gives other values.
    * - ``rext_errors``
      - each rejection of the format range extensions (monochrome, separate
        colour planes, bit depths of 13 and 17, a PCM bit depth above the
-       bit depth, each flag of the SPS range extension, the SCC extensions,
-       each tool of the PPS range extension, ``init_qp_minus26`` of -51, a
+       bit depth, each refused flag of the SPS range extension alone and
+       beside the five transform-skip flags, the SCC extensions, each
+       refused tool of the PPS range extension, one of them beside a
+       transform skip size, ``log2_max_transform_skip_block_size_minus2``
+       of 4 and 31 (``HDR_PARAM``), ``init_qp_minus26`` of -51, a
        ``SliceQpY`` of -25 at 12 bits), each followed by the same access
        unit unchanged
+   * - ``ts_tools``
+     - the transform-skip tools written into libx265 4:2:2 and 4:4:4
+       headers: each SPS flag alone, each
+       ``log2_max_transform_skip_block_size_minus2`` from 0 to 3, every
+       tool together in 4:2:0, 4:2:2 and 4:4:4, a PPS range extension with
+       ``transform_skip_enabled_flag`` 0, transform skip without a PPS
+       range extension, SPS and PPS redefined at each IDR access unit, and
+       the PPS alone redefined from one picture to the next; the model's
+       parse of this set is also compared with ffmpeg's
+       ``trace_headers``
+   * - ``ts_resend``
+     - the PPS of the next picture sent after the last slice segment of
+       the earlier one in the same job, redefining the transform skip size
+       or dropping the range extension (``make test_hdr_resend``)
 
-The ``crafted``, ``syntax`` and ``rext`` sets run a second time, and
-``errors`` a third, with the window withholding its bytes in 60% (30% for
-``errors``) of cycles, so that the parser also waits for bytes inside its
-elements.
+The ``crafted``, ``syntax``, ``rext``, ``ts_tools`` and ``ts_resend``
+sets run a second time, and ``errors`` a third, with the window
+withholding its bytes in 60% (30% for ``errors``) of cycles, so that the
+parser also waits for bytes inside its elements.
+
+``make test_hdr_resend`` fails today because the reference model reads
+the picture's PPS from freed memory once the same PPS id is parsed again
+in the job, so its records carry a wrong PPS id and SPS id. It is listed
+in ``dv/known_failures.txt``.
 
 4:2:2 and 4:4:4 header tests
 ============================

@@ -841,17 +841,130 @@ def rext_errors(encode, out):
         'pcm_enabled_flag', "pcm_sample_bit_depth_luma_minus1=4'10 pcm_sample_bit_depth_chroma_minus1=4'9 "
         "log2_min_pcm_luma_coding_block_size_minus3=e1 log2_diff_max_min_pcm_luma_coding_block_size=e0 "
         "pcm_loop_filter_disabled_flag=0", 'pcm_enabled_flag=1')))))
-    for i in range(9):
+    for i in SPS_REFUSED:
         add(edit(base, (33, at_first(add_sps_extension(sps_range_items([int(j == i) for j in range(9)]))))))
+    add(edit(base, (33, at_first(add_sps_extension(sps_range_items(ts_flags(TS_SPS + [8])))))))
     add(edit(base, (33, at_first(add_sps_extension(sps_range_items(others='001'))))))
     add(edit(base, (34, at_first(setter('init_qp_minus26=s-51')))))
     add(edit(base, (34, lambda n, *_: n.set('init_qp_minus26=s-50')), ('slice', lambda n, a, k: n.set(
         'slice_qp_delta=s%d' % (-1 if a == 0 else 4)))))
-    for values, ts, extra in (((1, 0, 0, 0, 0), 1, ''), ((0, 1, 0, 0, 0), 0, ''),
+    for values, ts, extra in (((4, 0, 0, 0, 0), 1, ''), ((31, 0, 0, 0, 0), 1, ''), ((2, 1, 0, 0, 0), 1, ''),
+                              ((0, 1, 0, 0, 0), 0, ''),
                               ((0, 0, 1, 0, 0), 0, 'diff_cu_chroma_qp_offset_depth=e0 chroma_qp_offset_list_len_minus1=e0 '
                                                    'cb_qp_offset_list=s1 cr_qp_offset_list=s-1'),
                               ((0, 0, 0, 1, 0), 0, ''), ((0, 0, 0, 0, 1), 1, '')):
         add(edit(base, (34, at_first(add_pps_extension(pps_range_items(ts, values, extra=extra),
                                                        'transform_skip_enabled_flag=%d' % ts)))))
     add(edit(base, (34, at_first(add_pps_extension(pps_range_items(0, scc=1))))))
+
+    # A transform skip size out of range beside an SPS with every transform-skip tool on
+    add(edit(base, (33, lambda n, *_: add_sps_extension(sps_range_items(ts_flags(TS_SPS)))(n)),
+             (34, at_first(add_pps_extension(pps_range_items(1, (4, 0, 0, 0, 0)), 'transform_skip_enabled_flag=1')))))
+    return cases
+
+
+# Transform-skip tools of the range extensions, decoded rather than refused
+
+TS_SPS = [0, 1, 2, 3, 5]
+SPS_REFUSED = [4, 6, 7, 8]
+
+# Picture record fields of the tools: word, lowest bit, width
+TS_RECORD = {'transform_skip_context_enabled_flag': (2, 39, 1), 'implicit_rdpcm_enabled_flag': (2, 40, 1),
+             'explicit_rdpcm_enabled_flag': (2, 41, 1), 'log2_max_transform_skip_block_size_minus2': (2, 42, 2),
+             'transform_skip_rotation_enabled_flag': (4, 6, 1), 'intra_smoothing_disabled_flag': (4, 7, 1)}
+
+
+def ts_flags(indices):
+    return [int(j in indices) for j in range(9)]
+
+
+# Picture record values of the tools for SPS flags (None without the extension) and a PPS transform skip size
+def ts_values(flags, size=0):
+    values = dict.fromkeys(TS_RECORD, 0)
+    for name, flag in zip(SPS_RANGE, flags or [0] * 9):
+        if name in values:
+            values[name] = flag
+    values['log2_max_transform_skip_block_size_minus2'] = size
+    return values
+
+
+# Parameter-set edits of one access unit: SPS range flags or None, PPS transform skip flag, and the PPS range
+# extension's transform skip size or None without the extension
+def ts_sps(flags):
+    return (lambda n: None) if flags is None else add_sps_extension(sps_range_items(flags))
+
+
+def ts_pps(ts, size):
+    if size is None:
+        return setter('transform_skip_enabled_flag=%d' % ts)
+    return add_pps_extension(pps_range_items(ts, (size, 0, 0, 0, 0)), 'transform_skip_enabled_flag=%d' % ts)
+
+
+# Access units edited with per-unit settings of (SPS flags, PPS transform skip flag, size), each applied to the
+# parameter sets that the unit carries, and the record values each unit's picture gets from the sets in force
+def ts_case(aus, settings):
+    def sps(n, a, k):
+        ts_sps(settings[a][0])(n)
+
+    def pps(n, a, k):
+        ts_pps(*settings[a][1:])(n)
+    values, flags, ts, size = [], None, 0, None
+    for a, au in enumerate(aus[:len(settings)]):
+        kinds = [nal_type(nal) for nal, _, _ in au]
+        flags = settings[a][0] if 33 in kinds else flags
+        ts, size = settings[a][1:] if 34 in kinds else (ts, size)
+        values.append(ts_values(flags, size if ts and size is not None else 0))
+    return edit(aus[:len(settings)], (33, sps), (34, pps)), values
+
+
+def first(au, kind):
+    return next(i for i, (nal, _, _) in enumerate(au) if nal_type(nal) == kind)
+
+
+# Access units with the PPS of the first one sent again at the start of each later one
+def pps_each(aus):
+    pps = aus[0][first(aus[0], 34)]
+    return [aus[0]] + [[pps] + list(au) for au in aus[1:]]
+
+
+def ts_tools(encode, out):
+    bases = {name: rext_encode(encode, out, name) for name, _ in REXT_FORMATS}
+    main = encode(out, *BASE)
+    names = [name for name, _ in REXT_FORMATS]
+    cases = []
+    add = cases.append
+
+    # Each SPS tool alone, in 4:2:2 and 4:4:4 at every bit depth
+    for k, i in enumerate(TS_SPS):
+        add(ts_case(bases[names[k]], [(ts_flags([i]), 0, None)] * 2))
+
+    # Each transform skip size, with the SPS range extension absent, all off or carrying some tools
+    for size, flags in ((0, None), (1, ts_flags([])), (2, ts_flags([1, 3])), (3, ts_flags([0, 2, 5]))):
+        add(ts_case(bases[names[size + 1]], [(flags, 1, size)] * 2))
+
+    # Every tool together, in 4:2:0, 4:2:2 and 4:4:4
+    for aus in (main, bases['422_10'], bases['444_12']):
+        add(ts_case(aus, [(ts_flags(TS_SPS), 1, 3)] * 3))
+
+    # A PPS range extension without transform skip, and transform skip without a PPS range extension, so the size is
+    # not coded and is zero
+    add(ts_case(bases['444_8'], [(ts_flags(TS_SPS), 0, 0)] * 2))
+    add(ts_case(bases['422_8'], [(ts_flags(TS_SPS), 1, None)] * 2))
+
+    # Parameter sets redefined at each IDR access unit, the last one without any range extension
+    add(ts_case(bases['444_10'][:1] * 3, [(ts_flags(TS_SPS), 1, 3), (ts_flags([0, 3]), 1, 1), (None, 1, None)]))
+
+    # The PPS alone redefined from one picture to the next
+    add(ts_case(pps_each(bases['422_12']), [(ts_flags([1, 2]), 1, 3), (None, 1, 1), (None, 0, 0)]))
+
+    return cases
+
+
+# The PPS of the next picture sent after the last slice segment of the earlier one, in the same job, redefining the
+# transform skip size and then dropping the range extension
+def ts_resend(encode, out):
+    cases = []
+    for later in ((ts_flags(TS_SPS), 1, 0), (ts_flags(TS_SPS), 0, None)):
+        aus, values = ts_case(pps_each(rext_encode(encode, out, '422_10')), [(ts_flags(TS_SPS), 1, 2), later])
+        cases.append(([aus[0] + aus[1][:1], aus[1][1:]], values))
     return cases

@@ -124,8 +124,22 @@ def check_section(section, values, job, prefix):
         pos += 1 + length
 
 
+# Stop when the model's picture record of a job disagrees with the transform-skip tools its crafted headers set
+def check_tools(section, values, job, prefix):
+    pos = 0
+    while pos < len(section) and section[pos] & 0xFF != 1:
+        pos += 1 + ((section[pos] >> 8) & 0xFFF)
+    if pos >= len(section):
+        sys.exit('make_streams: job %d of %s has no picture record' % (job, prefix))
+    for name, (word, low, width) in craft.TS_RECORD.items():
+        value = (section[pos + word] >> low) & ((1 << width) - 1)
+        if value != values[name]:
+            sys.exit('make_streams: job %d of %s: the model gives %s %d, the headers %d' %
+                     (job, prefix, name, value, values[name]))
+
+
 # Write the stream, the model's job list, the testbench's job script and the expected results, one job per access unit
-def write_case(aus, max_w, prefix, reset_job=None):
+def write_case(aus, max_w, prefix, reset_job=None, tools=None):
     data = bytearray()
     layout = []
     for au in aus:
@@ -177,6 +191,8 @@ def write_case(aus, max_w, prefix, reset_job=None):
         if section and not formats[k]:
             sys.exit('make_streams: job %d of %s has a picture but no SPS in the stream' % (k, prefix))
         check_section(section, formats[k], k, prefix)
+        if tools is not None:
+            check_tools(section, tools[k], k, prefix)
     with open(prefix + '.exp', 'w') as exp:
         for job, section in zip(summary, words):
             # A dispatched job passed the header path, whatever its slices did later
@@ -251,10 +267,23 @@ def damaged(good):
     return [list(au) for case in cases for au in case]
 
 
+# Crafted transform-skip cases, each job's picture record checked against the values its headers set
+def write_tools(make, out):
+    cases = make(encode, out)
+    write_case([au for aus, _ in cases for au in aus], 8192, os.path.join(out, make.__name__),
+               tools=[v for _, values in cases for v in values])
+
+
 def main():
     global MODEL
-    out, MODEL = sys.argv[1], sys.argv[2]
+    resend = sys.argv[1] == '--resend'
+    out, MODEL = sys.argv[1 + resend], sys.argv[2 + resend]
     os.makedirs(out, exist_ok=True)
+
+    # Parameter sets sent again after the slice segments of a picture, alone
+    if resend:
+        write_tools(craft.ts_resend, out)
+        return
 
     # Natural streams, concatenated so each redefines SPS 0 and PPS 0, and picture sizes at the limits. The other
     # sets are made from libx265 streams by dropping, cutting or rewriting NAL units.
@@ -272,9 +301,12 @@ def main():
     for make in (craft.crafted, craft.syntax, craft.errors, craft.short, craft.rext, craft.rext_errors):
         write_case([au for group in make(encode, out) for au in group], 8192, os.path.join(out, make.__name__))
 
+    write_tools(craft.ts_tools, out)
+
     # Check the model's parse of the crafted headers, all legal, against ffmpeg's
     compare = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'scripts', 'hdr_compare.py')
-    result = subprocess.run([sys.executable, compare, '--model', MODEL, os.path.join(out, 'crafted.bin')],
+    result = subprocess.run([sys.executable, compare, '--model', MODEL] +
+                            [os.path.join(out, name + '.bin') for name in ('crafted', 'ts_tools')],
                             capture_output=True, text=True)
     print(result.stdout.strip())
     if result.returncode != 0:

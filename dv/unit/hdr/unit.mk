@@ -12,8 +12,8 @@ HDR_UNIT_SOURCES := rtl/common/macros/fakeram_256x128.v rtl/common/macros/fakera
 # Case sets, the build limit each runs with, and the share of cycles in which the
 # window withholds bytes that are left
 HDR_UNIT_SETS := natural:8192:0 crafted:8192:0 syntax:8192:0 errors:8192:0 damaged:8192:0 reset:8192:0 \
-  size_large:8192:0 size_small:4096:0 short:8192:0 rext:8192:0 rext_errors:8192:0 crafted:8192:60 syntax:8192:60 \
-  errors:8192:30 rext:8192:60
+  size_large:8192:0 size_small:4096:0 short:8192:0 rext:8192:0 rext_errors:8192:0 ts_tools:8192:0 crafted:8192:60 \
+  syntax:8192:60 errors:8192:30 rext:8192:60 ts_tools:8192:60
 
 $(HDR_UNIT_BUILD)/files.f: $(HDR_UNIT_SOURCES) $(HDR_UNIT_DIR)/unit.mk
 	@mkdir -p $(dir $@)
@@ -23,6 +23,10 @@ $(HDR_UNIT_BUILD)/files.f: $(HDR_UNIT_SOURCES) $(HDR_UNIT_DIR)/unit.mk
 $(HDR_UNIT_BUILD)/cases/stamp: $(HDR_UNIT_DIR)/make_streams.py $(HDR_UNIT_DIR)/craft.py $(NELMODEL)
 	@mkdir -p $(dir $@)
 	python3 $(HDR_UNIT_DIR)/make_streams.py $(dir $@) $(NELMODEL)
+	@touch $@
+
+$(HDR_UNIT_BUILD)/cases/resend.stamp: $(HDR_UNIT_BUILD)/cases/stamp
+	python3 $(HDR_UNIT_DIR)/make_streams.py --resend $(dir $@) $(NELMODEL)
 	@touch $@
 
 # hdr_sets: case sets to run
@@ -48,4 +52,10 @@ test_hdr: $(HDR_UNIT_BUILD)/files.f $(HDR_UNIT_BUILD)/cases/stamp
 	@echo "test_hdr: header path, seed $(SEED)"
 	$(call hdr_sets,$(HDR_UNIT_SETS))
 
-UNIT_TESTS += test_hdr
+# Parameter sets sent again after the slice segments of a job
+.PHONY: test_hdr_resend
+test_hdr_resend: $(HDR_UNIT_BUILD)/files.f $(HDR_UNIT_BUILD)/cases/resend.stamp
+	@echo "test_hdr_resend: header path, seed $(SEED)"
+	$(call hdr_sets,ts_resend:8192:0 ts_resend:8192:60)
+
+UNIT_TESTS += test_hdr test_hdr_resend
