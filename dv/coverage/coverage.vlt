@@ -52,7 +52,7 @@ coverage_off -file "*rtl/hdr/nel_hdr_pic.v" -lines 502
 // The state register only holds its named states: `default: state_next = P_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_pocs.v" -lines 181
 // The state register only holds its named states: `default: state_next = S_IDLE;`
-coverage_off -file "*rtl/hdr/nel_hdr_pps.v" -lines 479
+coverage_off -file "*rtl/hdr/nel_hdr_pps.v" -lines 480
 // The state register only holds its named states: `default: state_next = P_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_ptl.v" -lines 135
 // The state register only holds its named states: `default: state_next = S_IDLE;`
@@ -66,7 +66,7 @@ coverage_off -file "*rtl/hdr/nel_hdr_slice.v" -lines 468
 // The state register only holds its named states: `default: state_next = S_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_slice_tail.v" -lines 541
 // The state register only holds its named states: `default: state_next = S_IDLE;`
-coverage_off -file "*rtl/hdr/nel_hdr_sps.v" -lines 623
+coverage_off -file "*rtl/hdr/nel_hdr_sps.v" -lines 640
 // The state register only holds its named states: `default: state_next = L_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_sps_lt.v" -lines 120
 // The state register only holds its named states: `default: state_next = S_IDLE;`
