@@ -2296,13 +2296,27 @@ of 128-bit words, with these slot layouts.
      - 68
      - 0 field word, 1 to 3 explicit tile column widths and row heights, 4 to 66 scaling lists
 
+The field word holds the values of the parameter set that the records and
+the slice parsers use, including the range-extension fields of the picture
+record. The parser clears it when the parameter set starts, so a set
+without a range extension leaves those fields zero. ``nel_hdr_sps`` reads
+the nine SPS range-extension flags as one 9-bit element in ``S_RANGE``,
+keeps the five transform-skip flags and fails with ``HDR_UNSUP`` when one
+of the other four is set. ``nel_hdr_pps`` reads
+``log2_max_transform_skip_block_size_minus2`` in its own ``ue(v)`` state
+``S_RANGE_TS``, only when ``transform_skip_enabled_flag`` is 1, and fails
+with ``HDR_PARAM`` above 3.
+
 The scaling-list words hold the record's 1000 bytes in record order, so the
 writer copies them. An SPS with scaling lists enabled and no list data is
 stored with the default lists. At picture start ``nel_hdr_pic`` reads the
 PPS words and the SPS field word into flip-flops, so a parameter set that a
 later access unit redefines cannot reach a picture whose header section is
 being written. Only the RPS sets, the long-term entries and the scaling
-lists are read from the slot after that, and only within the same job.
+lists are read from the slot after that, and only within the same job. The
+record writer takes every picture record field from the copies, so a PPS
+sent again after the first slice segment of a picture, in the same job or a
+later one, changes only the records of the pictures that start after it.
 
 A third ``nel_ram_sp`` of 512 64-bit words stages one slice segment record:
 entry points from word 0 (two per word, up to 768) and back-end words from
