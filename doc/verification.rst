@@ -266,7 +266,8 @@ crafted SPS and PPS in force at the job's first slice set.
    * - ``ts_resend``
      - the PPS of the next picture sent after the last slice segment of
        the earlier one in the same job, redefining the transform skip size
-       or dropping the range extension (``make test_hdr_resend``)
+       or dropping the range extension, and sent between the two slice
+       segments of the earlier picture (``make test_hdr_resend``)
 
 The ``crafted``, ``syntax``, ``rext``, ``ts_tools`` and ``ts_resend``
 sets run a second time, and ``errors`` a third, with the window

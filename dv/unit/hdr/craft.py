@@ -968,3 +968,11 @@ def ts_resend(encode, out):
         aus, values = ts_case(pps_each(rext_encode(encode, out, '422_10')), [(ts_flags(TS_SPS), 1, 2), later])
         cases.append(([aus[0] + aus[1][:1], aus[1][1:]], values))
     return cases
+
+
+# The same PPS sent between the two slice segments of the earlier picture
+def ts_midpic(encode, out):
+    settings = [(ts_flags(TS_SPS), 1, 2), (ts_flags(TS_SPS), 1, 0)]
+    aus, values = ts_case(pps_each(rext_encode(encode, out, '422_10')), settings)
+    slices = [j for j, e in enumerate(aus[0]) if nal_type(e[0]) < 32]
+    return [([aus[0][:slices[1]] + aus[1][:1] + aus[0][slices[1]:], aus[1][1:]], values)]

@@ -280,9 +280,10 @@ def main():
     out, MODEL = sys.argv[1 + resend], sys.argv[2 + resend]
     os.makedirs(out, exist_ok=True)
 
-    # Parameter sets sent again after the slice segments of a picture, alone
+    # Parameter sets sent again after a slice segment of a picture, alone
     if resend:
         write_tools(craft.ts_resend, out)
+        write_tools(craft.ts_midpic, out)
         return
 
     # Natural streams, concatenated so each redefines SPS 0 and PPS 0, and picture sizes at the limits. The other

@@ -25,10 +25,6 @@ $(HDR_UNIT_BUILD)/cases/stamp: $(HDR_UNIT_DIR)/make_streams.py $(HDR_UNIT_DIR)/c
 	python3 $(HDR_UNIT_DIR)/make_streams.py $(dir $@) $(NELMODEL)
 	@touch $@
 
-$(HDR_UNIT_BUILD)/cases/resend.stamp: $(HDR_UNIT_BUILD)/cases/stamp
-	python3 $(HDR_UNIT_DIR)/make_streams.py --resend $(dir $@) $(NELMODEL)
-	@touch $@
-
 # hdr_sets: case sets to run
 define hdr_sets
 	@cd $(HDR_UNIT_BUILD) && pass=0; fail=0; \
@@ -52,10 +48,16 @@ test_hdr: $(HDR_UNIT_BUILD)/files.f $(HDR_UNIT_BUILD)/cases/stamp
 	@echo "test_hdr: header path, seed $(SEED)"
 	$(call hdr_sets,$(HDR_UNIT_SETS))
 
-# Parameter sets sent again after the slice segments of a job
+# Parameter sets sent again after a slice segment of a job. The sets are written on every run, and a set that the
+# script could not write fails in the simulator for want of its files.
+HDR_RESEND_SETS := ts_resend ts_midpic
+
 .PHONY: test_hdr_resend
-test_hdr_resend: $(HDR_UNIT_BUILD)/files.f $(HDR_UNIT_BUILD)/cases/resend.stamp
+test_hdr_resend: $(HDR_UNIT_BUILD)/files.f $(HDR_UNIT_BUILD)/cases/stamp
 	@echo "test_hdr_resend: header path, seed $(SEED)"
-	$(call hdr_sets,ts_resend:8192:0 ts_resend:8192:60)
+	@cd $(HDR_UNIT_BUILD)/cases && rm -f $(foreach s,$(HDR_RESEND_SETS),$(s).bin $(s).exp $(s).jobs $(s).joblist $(s).records)
+	@python3 $(HDR_UNIT_DIR)/make_streams.py --resend $(HDR_UNIT_BUILD)/cases $(NELMODEL) || \
+	  echo "test_hdr_resend: make_streams.py did not write every set"
+	$(call hdr_sets,ts_resend:8192:0 ts_resend:8192:60 ts_midpic:8192:0)
 
 UNIT_TESTS += test_hdr test_hdr_resend
