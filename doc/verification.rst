@@ -205,9 +205,10 @@ The model decodes the 4:2:2 and 4:4:4 streams of the ``natural``,
 is its own. As a check on the model, ``make_streams.py`` also reads
 ``chroma_format_idc`` and both bit depths from the SPS that each job's
 first slice refers to, and stops when a picture record gives other values.
-For the ``ts_tools`` and ``ts_resend`` sets it also stops when the
-transform-skip fields of a picture record differ from the values that the
-crafted SPS and PPS in force at the job's first slice set.
+For the ``ts_tools``, ``ts_resend`` and ``ts_midpic`` sets it also stops
+when the transform-skip fields of a picture record differ from the values
+that the crafted SPS and PPS in force at the job's first slice set, or
+when a job has no picture record.
 
 .. list-table::
    :header-rows: 1
@@ -263,11 +264,12 @@ crafted SPS and PPS in force at the job's first slice set.
        the PPS alone redefined from one picture to the next; the model's
        parse of this set is also compared with ffmpeg's
        ``trace_headers``
-   * - ``ts_resend``
+   * - ``ts_resend``, ``ts_midpic``
      - the PPS of the next picture sent after the last slice segment of
        the earlier one in the same job, redefining the transform skip size
-       or dropping the range extension, and sent between the two slice
-       segments of the earlier picture (``make test_hdr_resend``)
+       or dropping the range extension, and (``ts_midpic``) sent between
+       the two slice segments of the earlier picture
+       (``make test_hdr_resend``)
 
 The ``crafted``, ``syntax``, ``rext``, ``ts_tools`` and ``ts_resend``
 sets run a second time, and ``errors`` a third, with the window
@@ -276,8 +278,12 @@ parser also waits for bytes inside its elements.
 
 ``make test_hdr_resend`` fails today because the reference model reads
 the picture's PPS from freed memory once the same PPS id is parsed again
-in the job, so its records carry a wrong PPS id and SPS id. It is listed
-in ``dv/known_failures.txt``.
+in the job. Its picture records of ``ts_resend`` carry a wrong PPS id and
+SPS id, and for ``ts_midpic`` it writes no picture record, so the set
+cannot be written and counts as failed. The target is listed in
+``dv/known_failures.txt``. The interface specification does not say how
+a slice segment that follows such a PPS is parsed. The design parses it
+with the picture's copy of the PPS.
 
 4:2:2 and 4:4:4 header tests
 ============================
