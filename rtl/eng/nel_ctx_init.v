@@ -17,7 +17,7 @@ module nel_ctx_init (
   localparam LANES = 8;
   localparam GRP_W = 5;
   localparam STATE_W = 7;
-  localparam [GRP_W-1:0] LAST_GRP = 5'd19;
+  localparam [GRP_W-1:0] LAST_GRP = 5'd20;
   localparam [5:0] QP_MAX = 6'd51;
 
   reg                         run_reg;
@@ -40,8 +40,10 @@ module nel_ctx_init (
   // Look up the init value of one context for all three init types
   // Values from ITU-T H.265, Tables 9-5 to 9-37, mapped to the NEL_CTX_* layout.
   // Packed as {initType 2, initType 1, initType 0}; contexts a slice type never
-  // uses hold 154. The fifth cbf_cb and cbf_cr context, used only by 4x4 chroma blocks
-  // of 4:4:4, follows the version 1 contexts.
+  // uses hold 154. The range-extension contexts follow the version 1 contexts: the fifth
+  // cbf_cb and cbf_cr context, used only by 4x4 chroma blocks of 4:4:4, then the
+  // transform-skip sig_coeff_flag contexts and the explicit RDPCM flags. The RDPCM flags
+  // have no initType 0 context and hold 139 there, which an I slice never reads.
   function [23:0] init_value;
     input [7:0] idx;
     begin
@@ -230,6 +232,15 @@ module nel_ctx_init (
         8'd153: init_value = {8'd167, 8'd167, 8'd152};
         // cbf_cb and cbf_cr, ctxInc 4
         8'd154: init_value = {8'd154, 8'd154, 8'd154};
+        // sig_coeff_flag, ctxIdxInc 42 and 43 (Table 9-29, ctxIdx 126 to 131)
+        8'd155: init_value = {8'd140, 8'd140, 8'd141};
+        8'd156: init_value = {8'd140, 8'd140, 8'd111};
+        // explicit_rdpcm_flag (Table 9-32)
+        8'd157: init_value = {8'd139, 8'd139, 8'd139};
+        8'd158: init_value = {8'd139, 8'd139, 8'd139};
+        // explicit_rdpcm_dir_flag (Table 9-33)
+        8'd159: init_value = {8'd139, 8'd139, 8'd139};
+        8'd160: init_value = {8'd139, 8'd139, 8'd139};
         default: init_value = {8'd154, 8'd154, 8'd154};
       endcase
     end

@@ -134,7 +134,7 @@
 `define NEL_CTX_SIG_TS        8'd155
 `define NEL_CTX_RDPCM         8'd157
 `define NEL_CTX_RDPCM_DIR     8'd159
-`define NEL_CTX_COUNT         155
+`define NEL_CTX_COUNT         161
 
 // Register offsets
 `define NEL_REG_ID            12'h000

@@ -11,7 +11,7 @@ enum { TRM_EOS, TRM_SUBSET, TRM_PCM };
 enum { ERR_NONE = 0x00, ERR_OVERRUN = 0x01, ERR_EARLY_END = 0x02, ERR_PCM_ALIGN = 0x0C };
 enum { CASE_RANDOM, CASE_PERF_REG, CASE_PERF_BYP, CASE_OVERRUN, CASE_EARLY_SUBSET,
        CASE_EARLY_EOS, CASE_PCM_ALIGN, CASE_SUBSET_AT_END, CASE_PCM_AT_END, CASE_KINDS };
-#define NUM_CTX 155
+#define NUM_CTX 161
 
 /* rangeTabLps, ITU-T H.265 (04/2013), Table 9-46 */
 static const uint8_t lps_table[64][4] = {
@@ -85,6 +85,9 @@ static const element_t elements[] = {
              V(154,196,167,167,154,152,167,182,182,134,149,136,153,121,136,122,169,208,166,167,154,152,167,182)}},
   {148, 6, {V(138,153,136,167,152,152), V(107,167,91,122,107,167), V(107,167,91,107,107,167)}},
   {154, 1, {V(154), V(154), V(154)}},                       /* cbf_cb, cbf_cr ctxInc 4 (4:4:4) */
+  {155, 2, {V(141,111), V(140,140), V(140,140)}},           /* sig_coeff_flag, transform skip context */
+  {157, 2, {V(139,139), V(139,139), V(139,139)}},           /* explicit_rdpcm_flag */
+  {159, 2, {V(139,139), V(139,139), V(139,139)}},           /* explicit_rdpcm_dir_flag */
 };
 
 /* Random numbers */
