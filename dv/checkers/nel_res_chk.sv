@@ -23,6 +23,19 @@ module nel_res_chk #(
     input logic [ 2:0] tb_log2,
     input logic [ 1:0] tb_cidx,
     input logic        tb_lower,
+    input logic        tb_ts_allowed,
+    input logic        tb_bypass,
+    input logic        tb_explicit,
+    input logic        tb_implicit,
+    input logic        explicit_reg,
+    input logic        bypass_reg,
+    input logic        ts_flag_reg,
+    input logic        ts_ctx_reg,
+    input logic        implicit_reg,
+    input logic        sdh_reg,
+    input logic        rdpcm_reg,
+    input logic        hide_reg,
+    input logic        sig_ts_reg,
     input logic        tb_done,
     input logic        res_err,
     input logic        res_rec_valid,
@@ -43,6 +56,7 @@ module nel_res_chk #(
   localparam logic [4:0] P_LASTX = 5'd3;
   localparam logic [4:0] P_LASTY = 5'd4;
   localparam logic [4:0] P_LSUF = 5'd5;
+  localparam logic [4:0] P_LASTPOS = 5'd6;
   localparam logic [4:0] P_CSBF = 5'd7;
   localparam logic [4:0] P_SIG = 5'd8;
   localparam logic [4:0] P_GT1 = 5'd10;
@@ -51,11 +65,13 @@ module nel_res_chk #(
   localparam logic [4:0] P_HOLD = 5'd13;
   localparam logic [4:0] P_RET = 5'd15;
   localparam logic [4:0] P_ERR = 5'd16;
+  localparam logic [4:0] P_RDPCM = 5'd17;
+  localparam logic [4:0] P_RDIR = 5'd18;
 
   wire byp_phase = (phase_reg == P_LSUF) || (phase_reg == P_SIGN);
   wire reg_phase = (phase_reg == P_TS) || (phase_reg == P_LASTX) || (phase_reg == P_LASTY) ||
       (phase_reg == P_CSBF) || (phase_reg == P_SIG) || (phase_reg == P_GT1) ||
-      (phase_reg == P_GT2);
+      (phase_reg == P_GT2) || (phase_reg == P_RDPCM) || (phase_reg == P_RDIR);
 
   // Only a sub-block before the DC one waits in HOLD, so its exit is the next sub-block
   a_hold_not_dc :
@@ -113,6 +129,34 @@ module nel_res_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) tb_valid |->
                    ((phase_reg == P_IDLE) || (phase_reg == P_RET)));
 
+  // A bypassed block codes no transform_skip_flag, and explicit RDPCM (inter) and implicit
+  // RDPCM (intra) never meet in one block
+  a_ts_not_bypassed :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_valid |-> !(tb_ts_allowed && tb_bypass));
+
+  a_rdpcm_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_valid |-> !(tb_explicit && tb_implicit));
+
+  // explicit_rdpcm_flag is coded only in a transform-skipped or bypassed block of an inter CU
+  a_rdpcm_coded :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      (phase_reg == P_RDPCM) |-> (explicit_reg && (bypass_reg || ts_flag_reg)));
+
+  // The registers derived from the flags are settled in every phase that reads them
+  wire sig_phase = (phase_reg == P_LASTPOS) || (phase_reg == P_CSBF) || (phase_reg == P_SIG) ||
+      (phase_reg == P_SIGN) || (phase_reg == P_HOLD);
+  wire sign_phase = (phase_reg == P_SIG) || (phase_reg == P_GT1) || (phase_reg == P_GT2) ||
+      (phase_reg == P_SIGN);
+
+  a_sig_ts_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      sig_phase |-> (sig_ts_reg == (ts_ctx_reg && (bypass_reg || ts_flag_reg))));
+
+  a_hide_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      sign_phase |->
+      (hide_reg == (sdh_reg && !bypass_reg && !rdpcm_reg && !(implicit_reg && ts_flag_reg))));
+
   // Only a chroma block of a 4:2:2 transform unit, at most 16x16, is a lower block
   a_lower_chroma :
   assert property (@(posedge clk) disable iff (!rst_n) (tb_valid && tb_lower) |->
@@ -158,9 +202,12 @@ module nel_res_chk #(
           a_header_lower :
           assert (!res_rec_data[50] || (res_rec_data[21:20] != 2'd0))
           else $error("nel_res_chk: lower block flag on a luma record");
+          a_header_rdpcm_dir :
+          assert (!res_rec_data[52] || res_rec_data[51])
+          else $error("nel_res_chk: explicit_rdpcm_dir_flag without explicit_rdpcm_flag");
           a_header_reserved :
-          assert (res_rec_data[63:51] == 13'd0)
-          else $error("nel_res_chk: reserved header bits %h", res_rec_data[63:51]);
+          assert (res_rec_data[63:53] == 11'd0)
+          else $error("nel_res_chk: reserved header bits %h", res_rec_data[63:53]);
           a_header_not_last :
           assert (!res_rec_last)
           else $error("nel_res_chk: header word marked last");
@@ -237,6 +284,19 @@ bind nel_res nel_res_chk u_nel_res_chk (
     .tb_log2      (tb_log2),
     .tb_cidx      (tb_cidx),
     .tb_lower     (tb_lower),
+    .tb_ts_allowed(tb_ts_allowed),
+    .tb_bypass    (tb_bypass),
+    .tb_explicit  (tb_explicit),
+    .tb_implicit  (tb_implicit),
+    .explicit_reg (explicit_reg),
+    .bypass_reg   (bypass_reg),
+    .ts_flag_reg  (ts_flag_reg),
+    .ts_ctx_reg   (ts_ctx_reg),
+    .implicit_reg (implicit_reg),
+    .sdh_reg      (sdh_reg),
+    .rdpcm_reg    (rdpcm_reg),
+    .hide_reg     (hide_reg),
+    .sig_ts_reg   (sig_ts_reg),
     .tb_done      (tb_done),
     .res_err      (res_err),
     .res_rec_valid(res_rec_valid),

@@ -15,6 +15,9 @@ module nel_res #(
     input  wire                  tb_ts_allowed,
     input  wire                  tb_bypass,
     input  wire                  tb_sdh,
+    input  wire                  tb_ts_ctx,
+    input  wire                  tb_explicit,
+    input  wire                  tb_implicit,
     output wire                  tb_done,
     output wire                  res_err,
     output wire [           7:0] res_err_code,
@@ -66,7 +69,16 @@ module nel_res #(
   reg tsa_reg, tsa_next;
   reg bypass_reg, bypass_next;
   reg sdh_reg, sdh_next;
+  reg ts_ctx_reg, ts_ctx_next;
+  reg explicit_reg, explicit_next;
+  reg implicit_reg, implicit_next;
   reg ts_flag_reg, ts_flag_next;
+  reg rdpcm_reg, rdpcm_next;
+  reg rdir_reg, rdir_next;
+
+  // Sign hiding and the transform-skip sig_coeff_flag context, one cycle behind the flags
+  reg hide_reg;
+  reg sig_ts_reg;
 
   // Last position prefixes
   reg [3:0] k_reg, k_next;
@@ -181,9 +193,12 @@ module nel_res #(
   nel_res_cand u_cand (
       .phase_reg    (phase_reg),
       .tb_ts_allowed(tb_ts_allowed),
+      .tb_byp_rdpcm (tb_bypass && tb_explicit),
       .tb_log2      (tb_log2),
       .tb_cidx      (tb_cidx),
       .tsa_reg      (tsa_reg),
+      .byp_rdpcm    (bypass_reg && explicit_reg),
+      .explicit_reg (explicit_reg),
       .log2_reg     (log2_reg),
       .chroma       (chroma),
       .cmax         (cmax),
@@ -262,7 +277,12 @@ module nel_res #(
     tsa_next = tsa_reg;
     bypass_next = bypass_reg;
     sdh_next = sdh_reg;
+    ts_ctx_next = ts_ctx_reg;
+    explicit_next = explicit_reg;
+    implicit_next = implicit_reg;
     ts_flag_next = ts_flag_reg;
+    rdpcm_next = rdpcm_reg;
+    rdir_next = rdir_reg;
     k_next = k_reg;
     xpre_next = xpre_reg;
     g1c_next = g1c_reg;
@@ -308,25 +328,42 @@ module nel_res #(
           tsa_next = tb_ts_allowed;
           bypass_next = tb_bypass;
           sdh_next = tb_sdh;
+          ts_ctx_next = tb_ts_ctx;
+          explicit_next = tb_explicit;
+          implicit_next = tb_implicit;
           ts_flag_next = 1'b0;
+          rdpcm_next = 1'b0;
+          rdir_next = 1'b0;
           blk_start = 1'b1;
           prev_any_next = 1'b0;
           k_next = 4'd0;
           if (!s2_fire) phase_next = P_START;
           else if (tb_ts_allowed) phase_next = P_TS;
+          else if (tb_bypass && tb_explicit) phase_next = P_RDPCM;
           else phase_next = P_LASTX;
         end else begin
           phase_next = P_IDLE;
         end
       end
       P_START: begin
-        if (s2_fire) phase_next = tsa_reg ? P_TS : P_LASTX;
+        if (s2_fire) phase_next = tsa_reg ? P_TS : (bypass_reg && explicit_reg) ? P_RDPCM : P_LASTX;
       end
       P_TS: begin
         if (s2_fire) begin
           ts_flag_next = s2_bin;
-          phase_next = P_LASTX;
+          phase_next = (s2_bin && explicit_reg) ? P_RDPCM : P_LASTX;
           k_next = 4'd0;
+        end
+      end
+      P_RDPCM: begin
+        if (s2_fire) phase_next = s2_bin ? P_RDIR : P_LASTX;
+      end
+      P_RDIR: begin
+        // Only a flag of 1 leads here, so the phase sets it without the bin
+        rdpcm_next = 1'b1;
+        if (s2_fire) begin
+          rdir_next  = s2_bin;
+          phase_next = P_LASTX;
         end
       end
       P_LASTX: begin
@@ -463,10 +500,14 @@ module nel_res #(
     if (!rst_n || abort) begin
       phase_reg <= P_IDLE;
       ts_flag_reg <= 1'b0;
+      rdpcm_reg <= 1'b0;
+      rdir_reg <= 1'b0;
       err_seen_reg <= 1'b0;
     end else begin
       phase_reg <= phase_next;
       ts_flag_reg <= ts_flag_next;
+      rdpcm_reg <= rdpcm_next;
+      rdir_reg <= rdir_next;
       err_seen_reg <= err_seen_reg || prefix_err || level_err;
     end
   end
@@ -492,6 +533,9 @@ module nel_res #(
     tsa_reg <= tsa_next;
     bypass_reg <= bypass_next;
     sdh_reg <= sdh_next;
+    ts_ctx_reg <= ts_ctx_next;
+    explicit_reg <= explicit_next;
+    implicit_reg <= implicit_next;
     k_reg <= k_next;
     xpre_reg <= xpre_next;
     g1c_reg <= g1c_next;
@@ -504,6 +548,14 @@ module nel_res #(
     codes_reg <= codes_next;
   end
 
+  // Derive the block's sign hiding and sig_coeff_flag context from the flags a cycle after
+  // they are decoded. The last position bins come first, so both are ready before the first
+  // sig_coeff_flag and the first sign.
+  always @(posedge clk) begin
+    hide_reg   <= sdh_reg && !bypass_reg && !rdpcm_reg && !(implicit_reg && ts_flag_reg);
+    sig_ts_reg <= ts_ctx_reg && (bypass_reg || ts_flag_reg);
+  end
+
   nel_res_sig u_sig (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -511,8 +563,8 @@ module nel_res #(
       .scan        (scan_reg),
       .log2_size   (log2_reg),
       .chroma      (chroma),
-      .sdh         (sdh_reg),
-      .bypass      (bypass_reg),
+      .ts_ctx      (sig_ts_reg),
+      .hide_allowed(hide_reg),
       .blk_start   (blk_start),
       .last_end    (last_end),
       .last_xpre   (xpre_reg),
@@ -584,6 +636,8 @@ module nel_res #(
       .cidx        (cidx_reg),
       .lower       (lower_reg),
       .ts_flag     (ts_flag_reg),
+      .rdpcm       (rdpcm_reg),
+      .rdpcm_dir   (rdir_reg),
       .wbank       (wb_reg),
       .g1_we       (g1_we),
       .g1_slot     (pos[k_reg*4+:4]),

@@ -4,9 +4,12 @@
 module nel_res_cand (
     input  wire [           4:0] phase_reg,
     input  wire                  tb_ts_allowed,
+    input  wire                  tb_byp_rdpcm,
     input  wire [           2:0] tb_log2,
     input  wire [           1:0] tb_cidx,
     input  wire                  tsa_reg,
+    input  wire                  byp_rdpcm,
+    input  wire                  explicit_reg,
     input  wire [           2:0] log2_reg,
     input  wire                  chroma,
     input  wire [           3:0] cmax,
@@ -87,12 +90,16 @@ module nel_res_cand (
     end
   endfunction
 
+  // First operation of a block: transform_skip_flag, explicit_rdpcm_flag of a bypassed
+  // block, or the first last_sig_coeff_x_prefix bin
   function [CAND_W-1:0] cand_first;
     input ts_allowed;
+    input rdpcm_first;
     input [2:0] log2_size;
     input is_chroma;
     begin
       if (ts_allowed) cand_first = cand_reg(`NEL_CTX_TS + {7'd0, is_chroma});
+      else if (rdpcm_first) cand_first = cand_reg(`NEL_CTX_RDPCM + {7'd0, is_chroma});
       else cand_first = cand_reg(`NEL_CTX_LAST_X + {3'd0, last_inc(log2_size, is_chroma, 4'd0)});
     end
   endfunction
@@ -144,6 +151,9 @@ module nel_res_cand (
       STALL_PREFETCH
   );
   wire [CAND_W-1:0] lasty0 = cand_reg(`NEL_CTX_LAST_Y + {3'd0, last_inc(log2_reg, chroma, 4'd0)});
+  wire [CAND_W-1:0] lastx0 = cand_reg(`NEL_CTX_LAST_X + {3'd0, last_inc(log2_reg, chroma, 4'd0)});
+  wire [CAND_W-1:0] rdpcm_cand = cand_reg(`NEL_CTX_RDPCM + {7'd0, chroma});
+  wire [CAND_W-1:0] rdir_cand = cand_reg(`NEL_CTX_RDPCM_DIR + {7'd0, chroma});
 
 
   // Present the two candidates
@@ -153,15 +163,23 @@ module nel_res_cand (
     c1 = cand_none(STALL_HANDOFF);
     case (phase_reg)
       P_IDLE, P_RET: begin
-        c0 = cand_first(tb_ts_allowed, tb_log2, tb_cidx != 2'd0);
+        c0 = cand_first(tb_ts_allowed, tb_byp_rdpcm, tb_log2, tb_cidx != 2'd0);
         c1 = c0;
       end
       P_START: begin
-        c0 = cand_first(tsa_reg, log2_reg, chroma);
+        c0 = cand_first(tsa_reg, byp_rdpcm, log2_reg, chroma);
         c1 = c0;
       end
       P_TS: begin
-        c0 = cand_reg(`NEL_CTX_LAST_X + {3'd0, last_inc(log2_reg, chroma, 4'd0)});
+        c0 = lastx0;
+        c1 = explicit_reg ? rdpcm_cand : lastx0;
+      end
+      P_RDPCM: begin
+        c0 = lastx0;
+        c1 = rdir_cand;
+      end
+      P_RDIR: begin
+        c0 = lastx0;
         c1 = c0;
       end
       P_LASTX: begin

@@ -6,6 +6,7 @@ module nel_res_look (
     input  wire [           1:0] size,
     input  wire [           2:0] log2_size,
     input  wire                  chroma,
+    input  wire                  ts_ctx,
     input  wire [           4:0] lx,
     input  wire [           4:0] ly,
     input  wire [           3:0] sig_pos,
@@ -116,6 +117,7 @@ module nel_res_look (
   nel_res_sigctx u_ctx_lp1 (
       .log2_size(log2_size),
       .chroma   (chroma),
+      .ts_ctx   (ts_ctx),
       .scan     (scan),
       .sb_dc    (lsb_dc),
       .xp       (p1_x),
@@ -127,6 +129,7 @@ module nel_res_look (
   nel_res_sigctx u_ctx_lp2 (
       .log2_size(log2_size),
       .chroma   (chroma),
+      .ts_ctx   (ts_ctx),
       .scan     (scan),
       .sb_dc    (lsb_dc),
       .xp       (p2_x),
@@ -138,6 +141,7 @@ module nel_res_look (
   nel_res_sigctx u_ctx_ss (
       .log2_size(log2_size),
       .chroma   (chroma),
+      .ts_ctx   (ts_ctx),
       .scan     (scan),
       .sb_dc    (cur_idx == 6'd0),
       .xp       (ss_x),
@@ -149,6 +153,7 @@ module nel_res_look (
   nel_res_sigctx u_ctx_c15 (
       .log2_size(log2_size),
       .chroma   (chroma),
+      .ts_ctx   (ts_ctx),
       .scan     (scan),
       .sb_dc    (cur_idx == 6'd0),
       .xp       (2'd3),
@@ -160,6 +165,7 @@ module nel_res_look (
   nel_res_sigctx u_ctx_c14 (
       .log2_size(log2_size),
       .chroma   (chroma),
+      .ts_ctx   (ts_ctx),
       .scan     (scan),
       .sb_dc    (cur_idx == 6'd0),
       .xp       (p14_x),
@@ -171,6 +177,7 @@ module nel_res_look (
   nel_res_sigctx u_ctx_n15 (
       .log2_size(log2_size),
       .chroma   (chroma),
+      .ts_ctx   (ts_ctx),
       .scan     (scan),
       .sb_dc    (nxt_idx == 6'd0),
       .xp       (2'd3),
@@ -182,6 +189,7 @@ module nel_res_look (
   nel_res_sigctx u_ctx_n14 (
       .log2_size(log2_size),
       .chroma   (chroma),
+      .ts_ctx   (ts_ctx),
       .scan     (scan),
       .sb_dc    (nxt_idx == 6'd0),
       .xp       (p14_x),

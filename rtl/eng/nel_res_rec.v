@@ -8,6 +8,8 @@ module nel_res_rec (
     input  wire [ 1:0] cidx,
     input  wire        lower,
     input  wire        ts_flag,
+    input  wire        rdpcm,
+    input  wire        rdpcm_dir,
     input  wire        wbank,
     input  wire        g1_we,
     input  wire [ 3:0] g1_slot,
@@ -72,6 +74,8 @@ module nel_res_rec (
   reg [3:0] cidx_reg, cidx_next;
   reg [1:0] lower_reg, lower_next;
   reg [1:0] ts_reg, ts_next;
+  reg [1:0] rdpcm_reg, rdpcm_next;
+  reg [1:0] rdir_reg, rdir_next;
 
   // Writer state
   reg [1:0] state_reg, state_next;
@@ -129,6 +133,8 @@ module nel_res_rec (
   wire [1:0] rd_cidx = rbank_reg ? cidx_reg[3:2] : cidx_reg[1:0];
   wire rd_lower = rbank_reg ? lower_reg[1] : lower_reg[0];
   wire rd_ts = rbank_reg ? ts_reg[1] : ts_reg[0];
+  wire rd_rdpcm = rbank_reg ? rdpcm_reg[1] : rdpcm_reg[0];
+  wire rd_rdir = rbank_reg ? rdir_reg[1] : rdir_reg[0];
   wire [15:0] rd_g1 = rbank_reg ? g1_reg[31:16] : g1_reg[15:0];
   wire [15:0] rd_g2 = rbank_reg ? g2_reg[31:16] : g2_reg[15:0];
   wire [15:0] rd_sign_bank = rbank_reg ? sign_reg[31:16] : sign_reg[15:0];
@@ -256,6 +262,8 @@ module nel_res_rec (
             rec_data[48:44] = rd_nsig;
             rec_data[49] = rd_ts;
             rec_data[50] = rd_lower;
+            rec_data[51] = rd_rdpcm;
+            rec_data[52] = rd_rdir;
             neg_next = neg_now;
             word_next = 2'd0;
             state_next = W_VAL;
@@ -299,6 +307,8 @@ module nel_res_rec (
     cidx_next = cidx_reg;
     lower_next = lower_reg;
     ts_next = ts_reg;
+    rdpcm_next = rdpcm_reg;
+    rdir_next = rdir_reg;
     if (g1_we_reg) g1_next[{bin_bank_reg, g1_slot_reg}] = g1_val_reg;
     if (g2_we_reg) g2_next[{bin_bank_reg, g2_slot_reg}] = g2_val_reg;
     for (s = 0; s < 4; s = s + 1) begin
@@ -328,6 +338,8 @@ module nel_res_rec (
       cidx_next[wbank*2+:2] = cidx;
       lower_next[wbank] = lower;
       ts_next[wbank] = ts_flag;
+      rdpcm_next[wbank] = rdpcm;
+      rdir_next[wbank] = rdpcm_dir;
     end
     if ((state_reg == W_VAL) && (word_reg == rd_words)) begin
       closed_next[rbank_reg] = 1'b0;
@@ -457,6 +469,8 @@ module nel_res_rec (
     cidx_reg <= cidx_next;
     lower_reg <= lower_next;
     ts_reg <= ts_next;
+    rdpcm_reg <= rdpcm_next;
+    rdir_reg <= rdir_next;
     neg_reg <= neg_next;
     value_reg <= value_word;
     bin_bank_reg <= wbank;

@@ -8,8 +8,8 @@ module nel_res_sig (
     input  wire [           1:0] scan,
     input  wire [           2:0] log2_size,
     input  wire                  chroma,
-    input  wire                  sdh,
-    input  wire                  bypass,
+    input  wire                  ts_ctx,
+    input  wire                  hide_allowed,
     input  wire                  blk_start,
     input  wire                  last_end,
     input  wire [           3:0] last_xpre,
@@ -132,6 +132,7 @@ module nel_res_sig (
       .size      (size),
       .log2_size (log2_size),
       .chroma    (chroma),
+      .ts_ctx    (ts_ctx),
       .lx        (lx_reg),
       .ly        (ly_reg),
       .sig_pos   (sn_reg),
@@ -172,7 +173,7 @@ module nel_res_sig (
 
   // Sign hiding of the current sub-block
   wire [3:0] sig_span = lastsig_reg - firstsig_reg;
-  assign hidden = sdh && !bypass && (lastsig_reg > firstsig_reg) && (sig_span > 4'd3);
+  assign hidden = hide_allowed && (lastsig_reg > firstsig_reg) && (sig_span > 4'd3);
   wire [3:0] first_rank = nsig_reg[3:0] - 4'd1;
   assign first_pos = pos_reg[first_rank*4+:4];
 

@@ -4,6 +4,7 @@
 module nel_res_sigctx (
     input  wire [           2:0] log2_size,
     input  wire                  chroma,
+    input  wire                  ts_ctx,
     input  wire [           1:0] scan,
     input  wire                  sb_dc,
     input  wire [           1:0] xp,
@@ -55,7 +56,9 @@ module nel_res_sigctx (
 
   // Add the size and position offsets
   always @(*) begin
-    if (log2_size == 3'd2) begin
+    if (ts_ctx) begin
+      sig_ctx = 5'd0;
+    end else if (log2_size == 3'd2) begin
       sig_ctx = {1'b0, map_4x4};
     end else if (sb_dc && (pos_sum == 3'd0)) begin
       sig_ctx = 5'd0;
@@ -67,6 +70,12 @@ module nel_res_sigctx (
     end
   end
 
-  assign ctx = `NEL_CTX_SIG + (chroma ? CHROMA_BASE : 8'd0) + {3'd0, sig_ctx};
+  // Take the transform-skip context as a base with a zero offset. The block's select is a
+  // register, so it joins the first choice of the offset and adds no stage after the
+  // position logic.
+  wire [`NEL_CTX_W-1:0] base = ts_ctx ? (`NEL_CTX_SIG_TS + {7'd0, chroma}) :
+      (`NEL_CTX_SIG + (chroma ? CHROMA_BASE : 8'd0));
+
+  assign ctx = base + {3'd0, sig_ctx};
 
 endmodule

@@ -17,4 +17,6 @@
   localparam [4:0] P_TAIL = 5'd14;
   localparam [4:0] P_RET = 5'd15;
   localparam [4:0] P_ERR = 5'd16;
+  localparam [4:0] P_RDPCM = 5'd17;
+  localparam [4:0] P_RDIR = 5'd18;
 /* verilator lint_on UNUSEDPARAM */
