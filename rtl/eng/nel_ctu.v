@@ -32,6 +32,10 @@ module nel_ctu #(
     input  wire                  tq_bypass_enabled,
     input  wire                  sdh_enabled,
     input  wire                  ts_enabled,
+    input  wire                  ts_context_enabled,
+    input  wire                  implicit_rdpcm_enabled,
+    input  wire                  explicit_rdpcm_enabled,
+    input  wire [           1:0] log2_max_ts_minus2,
     input  wire                  cu_qp_delta_enabled,
     input  wire [           1:0] diff_cu_qp_delta_depth,
     input  wire                  tiles_enabled,
@@ -88,6 +92,9 @@ module nel_ctu #(
     output wire                  tb_ts_allowed,
     output wire                  tb_bypass,
     output wire                  tb_sdh,
+    output wire                  tb_ts_ctx,
+    output wire                  tb_explicit,
+    output wire                  tb_implicit,
     input  wire                  tb_done,
     output wire                  ctu_rec_valid,
     output wire [           1:0] ctu_rec_kind,
@@ -124,6 +131,10 @@ module nel_ctu #(
   reg [3:0] pcm_bit_depth_c_reg;
   reg ts_enabled_reg;
   reg sdh_enabled_reg;
+  reg ts_context_enabled_reg;
+  reg implicit_rdpcm_enabled_reg;
+  reg explicit_rdpcm_enabled_reg;
+  reg [1:0] log2_max_ts_minus2_reg;
   reg [3:0] bit_depth_y_reg;
   reg [1:0] chroma_format_reg;
   always @(posedge clk) begin
@@ -146,6 +157,10 @@ module nel_ctu #(
       pcm_bit_depth_c_reg <= 4'd0;
       ts_enabled_reg <= 1'd0;
       sdh_enabled_reg <= 1'd0;
+      ts_context_enabled_reg <= 1'd0;
+      implicit_rdpcm_enabled_reg <= 1'd0;
+      explicit_rdpcm_enabled_reg <= 1'd0;
+      log2_max_ts_minus2_reg <= 2'd0;
       bit_depth_y_reg <= 4'd0;
       chroma_format_reg <= 2'd0;
     end else begin
@@ -167,6 +182,10 @@ module nel_ctu #(
       pcm_bit_depth_c_reg <= pcm_bit_depth_c;
       ts_enabled_reg <= ts_enabled;
       sdh_enabled_reg <= sdh_enabled;
+      ts_context_enabled_reg <= ts_context_enabled;
+      implicit_rdpcm_enabled_reg <= implicit_rdpcm_enabled;
+      explicit_rdpcm_enabled_reg <= explicit_rdpcm_enabled;
+      log2_max_ts_minus2_reg <= log2_max_ts_minus2;
       bit_depth_y_reg <= bit_depth_y;
       chroma_format_reg <= chroma_format;
     end
@@ -499,75 +518,82 @@ module nel_ctu #(
   wire                  qp_bad;
 
   nel_ctu_tt u_tt (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .abort              (abort),
-      .log2_min_tb        (log2_min_tb_reg),
-      .log2_max_tb        (log2_max_tb_reg),
-      .max_th_depth_intra (max_th_depth_intra_reg),
-      .max_th_depth_inter (max_th_depth_inter_reg),
-      .bit_depth_y        (bit_depth_y_reg),
-      .chroma_format      (chroma_format_reg),
-      .cu_qp_delta_enabled(cu_qp_delta_enabled_reg),
-      .ts_enabled         (ts_enabled_reg),
-      .sdh_enabled        (sdh_enabled_reg),
-      .cu_x8              (cu_x8_reg),
-      .cu_y8              (cu_y8_reg),
-      .cu_log2            (cu_log2_reg),
-      .cu_intra           (cu_intra_reg),
-      .cu_nxn             (cu_nxn_reg),
-      .cu_part_split      (cu_part_reg != 3'd0),
-      .cu_tqb             (cu_tqb_reg),
-      .mode_y             (mode_y),
-      .mode_c             (mode_c),
-      .active             (phase_reg == PH_TT),
-      .enter              (tt_enter),
-      .step               (step),
-      .stall              (stall_reg),
-      .sel                (sel),
-      .qg_reset           (qg_reset),
-      .s2_byp_bits        (s2_byp_bits),
-      .s2_byp_n           (s2_byp_n),
-      .rec_left           (rec_left),
-      .rec_afull          (rec_afull),
-      .cu_pending         (cu_pending),
-      .first_op           (tt_first_op),
-      .first_ctx          (tt_first_ctx),
-      .first_n            (tt_first_n),
-      .first_need         (tt_first_need),
-      .c0_op              (tt_c0_op),
-      .c0_ctx             (tt_c0_ctx),
-      .c0_n               (tt_c0_n),
-      .c0_need            (tt_c0_need),
-      .c0_exit            (tt_c0_exit),
-      .c1_op              (tt_c1_op),
-      .c1_ctx             (tt_c1_ctx),
-      .c1_n               (tt_c1_n),
-      .c1_need            (tt_c1_need),
-      .c1_exit            (tt_c1_exit),
-      .re_op              (tt_re_op),
-      .re_ctx             (tt_re_ctx),
-      .re_n               (tt_re_n),
-      .re_need            (tt_re_need),
-      .push_now           (tt_push_now),
-      .push_n             (tt_push_n),
-      .push_word          (tt_push_word),
-      .push_word_late     (tt_push_late),
-      .byp_used           (tt_byp_used),
-      .byp_done           (tt_byp_done),
-      .qp_bad             (qp_bad),
-      .hold               (tt_hold),
-      .owner              (owner_res),
-      .tb_done            (tb_done),
-      .tb_valid           (tb_valid),
-      .hand_first         (tt_hand_first),
-      .tb_log2            (tb_log2),
-      .tb_cidx            (tb_cidx),
-      .tb_lower           (tb_lower),
-      .tb_scan            (tb_scan),
-      .tb_ts_allowed      (tb_ts_allowed),
-      .tb_bypass          (tb_bypass),
-      .tb_sdh             (tb_sdh)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .abort                 (abort),
+      .log2_min_tb           (log2_min_tb_reg),
+      .log2_max_tb           (log2_max_tb_reg),
+      .max_th_depth_intra    (max_th_depth_intra_reg),
+      .max_th_depth_inter    (max_th_depth_inter_reg),
+      .bit_depth_y           (bit_depth_y_reg),
+      .chroma_format         (chroma_format_reg),
+      .cu_qp_delta_enabled   (cu_qp_delta_enabled_reg),
+      .ts_enabled            (ts_enabled_reg),
+      .sdh_enabled           (sdh_enabled_reg),
+      .ts_context_enabled    (ts_context_enabled_reg),
+      .implicit_rdpcm_enabled(implicit_rdpcm_enabled_reg),
+      .explicit_rdpcm_enabled(explicit_rdpcm_enabled_reg),
+      .log2_max_ts_minus2    (log2_max_ts_minus2_reg),
+      .cu_x8                 (cu_x8_reg),
+      .cu_y8                 (cu_y8_reg),
+      .cu_log2               (cu_log2_reg),
+      .cu_intra              (cu_intra_reg),
+      .cu_nxn                (cu_nxn_reg),
+      .cu_part_split         (cu_part_reg != 3'd0),
+      .cu_tqb                (cu_tqb_reg),
+      .mode_y                (mode_y),
+      .mode_c                (mode_c),
+      .active                (phase_reg == PH_TT),
+      .enter                 (tt_enter),
+      .step                  (step),
+      .stall                 (stall_reg),
+      .sel                   (sel),
+      .qg_reset              (qg_reset),
+      .s2_byp_bits           (s2_byp_bits),
+      .s2_byp_n              (s2_byp_n),
+      .rec_left              (rec_left),
+      .rec_afull             (rec_afull),
+      .cu_pending            (cu_pending),
+      .first_op              (tt_first_op),
+      .first_ctx             (tt_first_ctx),
+      .first_n               (tt_first_n),
+      .first_need            (tt_first_need),
+      .c0_op                 (tt_c0_op),
+      .c0_ctx                (tt_c0_ctx),
+      .c0_n                  (tt_c0_n),
+      .c0_need               (tt_c0_need),
+      .c0_exit               (tt_c0_exit),
+      .c1_op                 (tt_c1_op),
+      .c1_ctx                (tt_c1_ctx),
+      .c1_n                  (tt_c1_n),
+      .c1_need               (tt_c1_need),
+      .c1_exit               (tt_c1_exit),
+      .re_op                 (tt_re_op),
+      .re_ctx                (tt_re_ctx),
+      .re_n                  (tt_re_n),
+      .re_need               (tt_re_need),
+      .push_now              (tt_push_now),
+      .push_n                (tt_push_n),
+      .push_word             (tt_push_word),
+      .push_word_late        (tt_push_late),
+      .byp_used              (tt_byp_used),
+      .byp_done              (tt_byp_done),
+      .qp_bad                (qp_bad),
+      .hold                  (tt_hold),
+      .owner                 (owner_res),
+      .tb_done               (tb_done),
+      .tb_valid              (tb_valid),
+      .hand_first            (tt_hand_first),
+      .tb_log2               (tb_log2),
+      .tb_cidx               (tb_cidx),
+      .tb_lower              (tb_lower),
+      .tb_scan               (tb_scan),
+      .tb_ts_allowed         (tb_ts_allowed),
+      .tb_bypass             (tb_bypass),
+      .tb_sdh                (tb_sdh),
+      .tb_ts_ctx             (tb_ts_ctx),
+      .tb_explicit           (tb_explicit),
+      .tb_implicit           (tb_implicit)
   );
 
   // Inter prediction units

@@ -14,6 +14,10 @@ module nel_ctu_tt (
     input  wire                  cu_qp_delta_enabled,
     input  wire                  ts_enabled,
     input  wire                  sdh_enabled,
+    input  wire                  ts_context_enabled,
+    input  wire                  implicit_rdpcm_enabled,
+    input  wire                  explicit_rdpcm_enabled,
+    input  wire [           1:0] log2_max_ts_minus2,
     input  wire [           2:0] cu_x8,
     input  wire [           2:0] cu_y8,
     input  wire [           2:0] cu_log2,
@@ -70,7 +74,10 @@ module nel_ctu_tt (
     output reg  [           1:0] tb_scan,
     output reg                   tb_ts_allowed,
     output reg                   tb_bypass,
-    output reg                   tb_sdh
+    output reg                   tb_sdh,
+    output reg                   tb_ts_ctx,
+    output reg                   tb_explicit,
+    output reg                   tb_implicit
 );
 
   `include "nel_ctu_tt_phase.vh"
@@ -326,12 +333,24 @@ module nel_ctu_tt (
   wire [5:0] chroma_mode = mode_c[part*6+:6];
 
   // Chroma block size log2TrafoSizeC, and the scan of H.265 7.4.9.11
-  wire [2:0] hand_log2 = (hand_luma || fmt_444) ? t_log2_reg : leaf_small ? 3'd2 : t_log2_reg - 3'd1;
+  wire [2:0] chroma_log2 = fmt_444 ? t_log2_reg : leaf_small ? 3'd2 : t_log2_reg - 3'd1;
+  wire [2:0] hand_log2 = hand_luma ? t_log2_reg : chroma_log2;
   wire hand_mode_scan = hand_luma ? (hand_log2 <= 3'd3) :
                                     ((hand_log2 == 3'd2) || (fmt_444 && (hand_log2 == 3'd3)));
   wire [1:0] hand_scan = (!cu_intra || !hand_mode_scan) ? 2'd0 : scan_idx(
       hand_luma ? luma_mode : chroma_mode
   );
+
+  // Transform skip, RDPCM and sign hiding fields of a luma and a chroma block, from registered
+  // CU, mode and picture fields, so that the bin only selects between them
+  wire [2:0] log2_max_ts = {1'b0, log2_max_ts_minus2} + 3'd2;
+  wire ts_base = ts_enabled && !cu_tqb;
+  wire ts_luma = ts_base && (t_log2_reg <= log2_max_ts);
+  wire ts_chroma = ts_base && (chroma_log2 <= log2_max_ts);
+  wire implicit_base = implicit_rdpcm_enabled && cu_intra;
+  wire implicit_luma = implicit_base && ((luma_mode == 6'd10) || (luma_mode == 6'd26));
+  wire implicit_chroma = implicit_base && ((chroma_mode == 6'd10) || (chroma_mode == 6'd26));
+  wire explicit_cu = explicit_rdpcm_enabled && !cu_intra;
 
   // Next block of the transform unit handed over in the cycle the last one returns. Its fields
   // are loaded while the residual unit works, and the record queue and pending CU record
@@ -564,6 +583,9 @@ module nel_ctu_tt (
       tb_ts_allowed <= 1'b0;
       tb_bypass     <= 1'b0;
       tb_sdh        <= 1'b0;
+      tb_ts_ctx     <= 1'b0;
+      tb_explicit   <= 1'b0;
+      tb_implicit   <= 1'b0;
     end else begin
       tb_valid_reg <= fire && (phase_next == TP_HAND) && !abort;
       tb_next_reg  <= tb_load_next && (rest_mask != 5'd0) && (rec_left == 4'd0) && !cu_pending;
@@ -572,9 +594,12 @@ module nel_ctu_tt (
         tb_cidx       <= hand_cidx;
         tb_lower      <= hand_lower;
         tb_scan       <= hand_scan;
-        tb_ts_allowed <= ts_enabled && !cu_tqb && (hand_log2 == 3'd2);
+        tb_ts_allowed <= hand_luma ? ts_luma : ts_chroma;
         tb_bypass     <= cu_tqb;
         tb_sdh        <= sdh_enabled;
+        tb_ts_ctx     <= ts_context_enabled;
+        tb_explicit   <= explicit_cu;
+        tb_implicit   <= hand_luma ? implicit_luma : implicit_chroma;
       end
     end
   end

@@ -176,6 +176,9 @@ module nel_eng #(
   wire tb_ts_allowed;
   wire tb_bypass;
   wire tb_sdh;
+  wire tb_ts_ctx;
+  wire tb_explicit;
+  wire tb_implicit;
   wire tb_done;
 
   // Records
@@ -226,6 +229,10 @@ module nel_eng #(
   wire [`NEL_CTB_ROW_W-1:0] pic_h_ctb = pic_words[128+`NEL_PIC_W2_HEIGHT_LSB+:`NEL_CTB_ROW_W];
   wire [`NEL_CTB_ADDR_W-1:0] pic_size_ctb = pic_words[128+`NEL_PIC_W2_SIZE_LSB+:`NEL_CTB_ADDR_W];
   wire [1:0] chroma_format = pic_words[128+37+:2];
+  wire ts_context_enabled = pic_words[128+`NEL_PIC_W2_TS_CTX];
+  wire implicit_rdpcm_enabled = pic_words[128+`NEL_PIC_W2_IMPLICIT];
+  wire explicit_rdpcm_enabled = pic_words[128+`NEL_PIC_W2_EXPLICIT];
+  wire [1:0] log2_max_ts_minus2 = pic_words[128+`NEL_PIC_W2_TS_MAX_LSB+:2];
 
   // Segment fields
   wire [17:0] seg_addr_rs = seg_word0[37:20];
@@ -511,6 +518,10 @@ module nel_eng #(
       .tq_bypass_enabled     (tq_bypass_enabled),
       .sdh_enabled           (sdh_enabled),
       .ts_enabled            (ts_enabled),
+      .ts_context_enabled    (ts_context_enabled),
+      .implicit_rdpcm_enabled(implicit_rdpcm_enabled),
+      .explicit_rdpcm_enabled(explicit_rdpcm_enabled),
+      .log2_max_ts_minus2    (log2_max_ts_minus2),
       .cu_qp_delta_enabled   (cu_qp_delta_enabled),
       .diff_cu_qp_delta_depth(diff_cu_qp_delta_depth),
       .tiles_enabled         (tiles_enabled),
@@ -567,6 +578,9 @@ module nel_eng #(
       .tb_ts_allowed         (tb_ts_allowed),
       .tb_bypass             (tb_bypass),
       .tb_sdh                (tb_sdh),
+      .tb_ts_ctx             (tb_ts_ctx),
+      .tb_explicit           (tb_explicit),
+      .tb_implicit           (tb_implicit),
       .tb_done               (tb_done),
       .ctu_rec_valid         (ctu_rec_valid),
       .ctu_rec_kind          (ctu_rec_kind),
@@ -592,6 +606,9 @@ module nel_eng #(
       .tb_ts_allowed(tb_ts_allowed),
       .tb_bypass    (tb_bypass),
       .tb_sdh       (tb_sdh),
+      .tb_ts_ctx    (tb_ts_ctx),
+      .tb_explicit  (tb_explicit),
+      .tb_implicit  (tb_implicit),
       .tb_done      (tb_done),
       .res_err      (res_err),
       .res_err_code (res_err_code),
