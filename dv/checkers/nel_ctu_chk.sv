@@ -29,6 +29,12 @@ module nel_ctu_chk (
     input logic [  1:0] tb_cidx,
     input logic         tb_lower,
     input logic [  1:0] tb_scan,
+    input logic         tb_ts_allowed,
+    input logic         tb_bypass,
+    input logic         tb_sdh,
+    input logic         tb_ts_ctx,
+    input logic         tb_explicit,
+    input logic         tb_implicit,
     input logic         tb_done,
     input logic         ctu_rec_valid,
     input logic [ 63:0] ctu_rec_data,
@@ -265,12 +271,23 @@ module nel_ctu_chk (
       tb_cidx
   ) && $stable(
       tb_scan
+  ) && $stable(
+      {tb_lower, tb_ts_allowed, tb_bypass, tb_sdh, tb_ts_ctx, tb_explicit, tb_implicit}
   )));
 
   // Only 4:2:2 chroma has lower blocks, which are at most 16x16, and 32x32 chroma is 4:4:4 alone
   a_tb_lower_chroma :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
                    (tb_valid && tb_lower) |-> (tb_cidx != 2'd0 && tb_log2 <= 3'd4));
+
+  // Explicit RDPCM belongs to inter CUs and implicit RDPCM to intra CUs, and bypass blocks skip no transform
+  a_tb_rdpcm_kind :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   tb_valid |-> !(tb_explicit && tb_implicit));
+
+  a_tb_bypass_no_skip :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   tb_valid |-> !(tb_bypass && tb_ts_allowed));
 
   a_tb_size :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
@@ -362,6 +379,12 @@ bind nel_ctu nel_ctu_chk u_nel_ctu_chk (
     .tb_cidx      (tb_cidx),
     .tb_lower     (tb_lower),
     .tb_scan      (tb_scan),
+    .tb_ts_allowed(tb_ts_allowed),
+    .tb_bypass    (tb_bypass),
+    .tb_sdh       (tb_sdh),
+    .tb_ts_ctx    (tb_ts_ctx),
+    .tb_explicit  (tb_explicit),
+    .tb_implicit  (tb_implicit),
     .tb_done      (tb_done),
     .ctu_rec_valid(ctu_rec_valid),
     .ctu_rec_data (ctu_rec_data),
