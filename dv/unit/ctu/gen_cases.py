@@ -29,13 +29,15 @@ class Case:
         self.name = name
         self.pic = dict(width=16, height=16, log2_ctb=4, log2_min_cb=3, log2_min_tb=2, log2_max_tb=4, depth_intra=1,
                         bd_y=8, bd_c=8, sao=0, pcm=0, pcm_bd_y=8, pcm_bd_c=8, log2_min_pcm=3, log2_max_pcm=4,
-                        tq_bypass=0, sdh=0, ts=0, cu_qp_delta=0, diff_qp_depth=0, chroma=1)
+                        tq_bypass=0, sdh=0, ts=0, cu_qp_delta=0, diff_qp_depth=0, chroma=1, ts_max=0, ts_ctx=0,
+                        implicit=0, explicit=0)
         self.pic.update(pic)
         self.lines, self.ctu_words, self.segments = [], [], []
 
     # Add trace lines from words: name+k=v is a regular bin of that context, bBITS bypass bins, TK=v a terminate bin
-    # of kind K, Xlog2,cidx,scan[,tqb] a transform block, and C, I and A lines are passed on as they are. The bins
-    # follow ITU-T H.265 clauses 7.3.8 (syntax), 9.3.4.2 (context indices) and 8.4.2 and 8.4.3 (intra modes).
+    # of kind K, Xlog2,cidx,scan[,tqb[,mode]] a transform block of an intra CU whose predModeIntra is mode, and C, I
+    # and A lines are passed on as they are. The bins follow ITU-T H.265 clauses 7.3.8 (syntax), 9.3.4.2 (context
+    # indices) and 8.4.2 and 8.4.3 (intra modes).
     def bins(self, text):
         for word in text.split():
             if word[0] == "T":
@@ -47,11 +49,19 @@ class Case:
             elif word[0] == "b":
                 self.lines += ["B " + bit for bit in word[1:]]
             elif word[0] == "X":
-                log2, cidx, scan, tqb = (list(map(int, word[1:].split(","))) + [0])[:4]
-                self.lines += ["X %d %d %d %d %d %d" % (log2, cidx, scan, int(self.pic["ts"] and not tqb and log2 == 2),
-                                                        tqb, self.pic["sdh"]), "R 82 1", "B 1", "E"]
+                log2, cidx, scan, tqb, mode = (list(map(int, word[1:].split(","))) + [0, 0])[:5]
+                self.lines += [self.block(log2, cidx, scan, tqb, mode), "R 82 1", "B 1", "E"]
             else:
                 self.lines.append(word[0] + (" " + word[1:] if word[1:] else ""))
+
+    # Handoff fields of a block of an intra CU (H.265 7.3.8.11), with the range-extension fields only when a tool is on
+    def block(self, log2, cidx, scan, tqb, mode):
+        p = self.pic
+        ts_allowed = int(p["ts"] and not tqb and log2 <= p["ts_max"] + 2)
+        line = "X %d %d %d %d %d %d" % (log2, cidx, scan, ts_allowed, tqb, p["sdh"])
+        if p["ts_ctx"] or p["implicit"] or p["explicit"]:
+            line += " %d 0 %d" % (p["ts_ctx"], int(p["implicit"] and mode in (10, 26)))
+        return line
 
     def segment(self, index, qp=30, sao_luma=0, sao_chroma=0):
         self.segments.append(dict(index=index, qp=qp, sao_luma=sao_luma, sao_chroma=sao_chroma))
@@ -83,10 +93,10 @@ class Case:
                               *[(c, 18 + 3 * k, 3) for k, c in enumerate(chromas)]))
         self.ctu_words.append(words)
 
-    def tu(self, x4, y4, log2, cbf_l, cbf_cb, cbf_cr, chroma, qp_coded=0, qp=0):
+    def tu(self, x4, y4, log2, cbf_l, cbf_cb, cbf_cr, chroma, qp_coded=0, qp=0, cb_lower=0, cr_lower=0):
         self.ctu_words.append([pack((x4, 20, 4), (y4, 24, 4), (log2 - 2, 28, 2), (cbf_l, 30, 1), (cbf_cb, 31, 1),
                                     (cbf_cr, 32, 1), (chroma, 33, 1), (qp_coded, 34, 1), (sx(qp, 7), 35, 7),
-                                    rtype=REC_TU)])
+                                    (cb_lower, 45, 1), (cr_lower, 46, 1), rtype=REC_TU)])
 
     def pcm_samples(self, cidx, samples):
         for first in range(0, len(samples), 16):
@@ -108,7 +118,8 @@ class Case:
                       (p["pcm_bd_c"], 18, 4), (p["log2_min_pcm"], 22, 3), (p["log2_max_pcm"], 25, 3),
                       (p["tq_bypass"], 31, 1), (p["sdh"], 32, 1), (p["ts"], 33, 1), (p["cu_qp_delta"], 34, 1),
                       (p["diff_qp_depth"], 35, 2)),
-                 pack((w_ctb, 0, 10), (h_ctb, 10, 9), (w_ctb * h_ctb, 19, 18), (p["chroma"], 37, 2)), 0, 0,
+                 pack((w_ctb, 0, 10), (h_ctb, 10, 9), (w_ctb * h_ctb, 19, 18), (p["chroma"], 37, 2), (p["ts_ctx"], 39, 1),
+                      (p["implicit"], 40, 1), (p["explicit"], 41, 1), (p["ts_max"], 42, 2)), 0, 0,
                  pack(rtype=REC_TILES, length=1), pack((w_ctb, 16, 16), (h_ctb, 48, 16))]
         for s in self.segments:
             words += [pack((0, 20, 18), (0, 38, 1), (2, 39, 2), (s["sao_luma"], 41, 1), (s["sao_chroma"], 42, 1),
@@ -256,7 +267,7 @@ class ModeMap:
 
 # Intra CU whose luma modes, chroma codes and transform tree are given: returns its CU record fields and the bins
 # of its intra mode syntax, with partitions in z order
-def intra_cu(case, modes_map, x, y, log2, lumas, codes):
+def intra_cu(case, modes_map, x, y, log2, lumas, codes, tqb=0):
     nxn = len(lumas) == 4
     size = (1 << log2) >> nxn
     prev, mpm, rem, bins_flags, bins_rest = [0] * 4, [0] * 4, [0] * 4, [], []
@@ -277,7 +288,9 @@ def intra_cu(case, modes_map, x, y, log2, lumas, codes):
     case.bins(" ".join(bins_flags + bins_rest + bins_chroma))
     word2 = (modes_c[1:], codes[1:]) if len(codes) == 4 else None
     ctb = 1 << case.pic["log2_ctb"]
-    case.cu(x % ctb >> 3, y % ctb >> 3, log2, lumas, part=int(nxn), word1=(modes_c[0], codes[0], prev, mpm, rem), word2=word2)
+    case.cu(x % ctb >> 3, y % ctb >> 3, log2, lumas, part=int(nxn), tqb=tqb, word1=(modes_c[0], codes[0], prev, mpm, rem),
+            word2=word2)
+    return modes_c
 
 
 # 4:2:2: every luma mode with intra_chroma_pred_mode 4, then codes 0 to 3 against matching and other luma modes.
@@ -410,10 +423,163 @@ def case_pcm444():
     return c
 
 
+# Transform block word of an intra CU, with the scan of H.265 7.4.9.11 from its predModeIntra
+def xblk(c, log2, cidx, mode, tqb=0):
+    mode_scan = log2 <= 3 if cidx == 0 else (log2 == 2 or (c.pic["chroma"] == 3 and log2 == 3))
+    return "X%d,%d,%d,%d,%d" % (log2, cidx, scan_idx(mode) if mode_scan else 0, tqb, mode)
+
+
+# 4:2:0 with transform skip up to 8x8, implicit RDPCM and cu_transquant_bypass_flag: a 16x16 CU of mode 10, then NxN
+# CUs with mixed modes, a bypassed CU of mode 26 and a CU whose chroma takes mode 10 from intra_chroma_pred_mode 2
+def case_tools420():
+    c = Case("tools420", width=32, height=16, depth_intra=1, ts=1, ts_max=1, ts_ctx=1, implicit=1, explicit=1,
+             tq_bypass=1, sdh=1)
+    c.segment(0)
+    modes_map = ModeMap(4)
+    c.ctu(0)
+    c.bins("C0 I split=0 tqb=0")
+    mode_c = intra_cu(c, modes_map, 0, 0, 4, [10], [4])[0]
+    c.bins("split_tr+1=0 cbf_c=1 cbf_c=1 cbf_l+1=1")
+    c.bins(" ".join((xblk(c, 4, 0, 10), xblk(c, 3, 1, mode_c), xblk(c, 3, 2, mode_c))))
+    c.tu(0, 0, 4, 1, 1, 1, 1)
+    c.bins("T0=0")
+    c.end(0)
+    c.ctu(1)
+    c.bins("C1 split=1 tqb=0 part=0")
+    lumas = [10, 26, 1, 34]
+    mode_c = intra_cu(c, modes_map, 16, 0, 3, lumas, [1])[0]
+    c.bins("cbf_c=1 cbf_c=1")
+    for luma in lumas:
+        c.bins("cbf_l=1 " + xblk(c, 2, 0, luma))
+    c.bins(xblk(c, 2, 1, mode_c) + " " + xblk(c, 2, 2, mode_c))
+    for k in range(4):
+        c.tu(k & 1, k >> 1, 2, 1, int(k == 3), int(k == 3), int(k == 3))
+    c.bins("tqb=1 part=1")
+    mode_c = intra_cu(c, modes_map, 24, 0, 3, [26], [0], tqb=1)[0]
+    c.bins("split_tr+2=0 cbf_c=1 cbf_c=0 cbf_l+1=1 " + xblk(c, 3, 0, 26, 1) + " " + xblk(c, 2, 1, mode_c, 1))
+    c.tu(2, 0, 3, 1, 1, 0, 1)
+    c.bins("tqb=0 part=1")
+    mode_c = intra_cu(c, modes_map, 16, 8, 3, [9], [2])[0]
+    c.bins("split_tr+2=0 cbf_c=0 cbf_c=1 cbf_l+1=1 " + xblk(c, 3, 0, 9) + " " + xblk(c, 2, 2, mode_c))
+    c.tu(0, 2, 3, 1, 0, 1, 1)
+    c.bins("tqb=0 part=0")
+    mode_c = intra_cu(c, modes_map, 24, 8, 3, [18, 26, 10, 2], [4])[0]
+    c.bins("cbf_c=1 cbf_c=0 cbf_l=0 cbf_l=1 %s cbf_l=1 %s cbf_l=0 %s" % (xblk(c, 2, 0, 26), xblk(c, 2, 0, 10),
+                                                                      xblk(c, 2, 1, mode_c)))
+    for k, cbf in enumerate((0, 1, 1, 0)):
+        c.tu(2 + (k & 1), 2 + (k >> 1), 2, cbf, int(k == 3), 0, int(k == 3))
+    c.bins("T0=1")
+    c.end(1)
+    return c
+
+
+# 4:2:2 with transform skip up to 8x8 and implicit RDPCM: chroma modes that Table 8-3 keeps at 10 and 26, chroma mode 34
+# (from a request for 26 or 10 that equals the luma mode) mapped to 31, and modes next to 10 and 26
+def case_tools422():
+    c = Case("tools422", width=48, height=16, chroma=2, depth_intra=0, ts=1, ts_max=1, implicit=1)
+    c.segment(0)
+    modes_map = ModeMap(4)
+    c.ctu(0)
+    c.bins("C0 I split=0")
+    mode_c = intra_cu(c, modes_map, 0, 0, 4, [26], [1])[0]
+    c.bins("cbf_c=1 cbf_c=1 cbf_c=1 cbf_c=0 cbf_l+1=1")
+    c.bins(" ".join((xblk(c, 4, 0, 26), xblk(c, 3, 1, mode_c), xblk(c, 3, 1, mode_c), xblk(c, 3, 2, mode_c))))
+    c.tu(0, 0, 4, 1, 1, 1, 1, cb_lower=1)
+    c.bins("T0=0")
+    c.end(0)
+    ctus = [[([10], 4), ([1], 1), ([10, 11, 25, 27], 4), ([10], 2)],
+            [([0], 2), ([26], 4), ([26, 24, 28, 10], 2), ([24], 4)]]
+    for n, cus in enumerate(ctus):
+        rs = n + 1
+        c.ctu(rs)
+        c.bins("C%d split%s=1" % (rs, "+1" if n else ""))
+        for k, (lumas, code) in enumerate(cus):
+            x8, y8 = k & 1, k >> 1
+            c.bins("part=%d" % int(len(lumas) == 1))
+            mode_c = intra_cu(c, modes_map, 16 * rs + 8 * x8, 8 * y8, 3, lumas, [code])[0]
+            if len(lumas) == 1:
+                c.bins("cbf_c=1 cbf_c=1 cbf_c=1 cbf_c=1 cbf_l+1=1 " + xblk(c, 3, 0, lumas[0]))
+                c.bins(" ".join(xblk(c, 2, cidx, mode_c) for cidx in (1, 1, 2, 2)))
+                c.tu(2 * x8, 2 * y8, 3, 1, 1, 1, 1, cb_lower=1, cr_lower=1)
+            else:
+                c.bins("cbf_c=1 cbf_c=0 cbf_c=0 cbf_c=1")
+                for luma in lumas:
+                    c.bins("cbf_l=1 " + xblk(c, 2, 0, luma))
+                c.bins(xblk(c, 2, 1, mode_c) + " " + xblk(c, 2, 2, mode_c))
+                for j in range(4):
+                    last = int(j == 3)
+                    c.tu(2 * x8 + (j & 1), 2 * y8 + (j >> 1), 2, 1, last, 0, last, cr_lower=last)
+        c.bins("T0=%d" % int(rs == 2))
+        c.end(rs)
+    return c
+
+
+# 4:4:4 with transform skip up to 16x16, every tool on: 16x16 blocks in all components, NxN CUs with four chroma modes
+# of which some are 10 or 26, and 8x8 chroma blocks that take their scan from the chroma mode
+def case_tools444():
+    c = Case("tools444", width=48, height=16, chroma=3, depth_intra=0, ts=1, ts_max=2, ts_ctx=1, implicit=1, explicit=1)
+    c.segment(0)
+    modes_map = ModeMap(4)
+
+    def ctu16(rs, split_word, luma, code):
+        c.ctu(rs)
+        c.bins("C%d %s" % (rs, split_word))
+        mode_c = intra_cu(c, modes_map, 16 * rs, 0, 4, [luma], [code])[0]
+        c.bins("cbf_c=1 cbf_c=1 cbf_l+1=1 " + " ".join(xblk(c, 4, cidx, luma if cidx == 0 else mode_c)
+                                                       for cidx in range(3)))
+        c.tu(0, 0, 4, 1, 1, 1, 1)
+        c.bins("T0=%d" % int(rs == 2))
+        c.end(rs)
+
+    ctu16(0, "I split=0", 26, 4)
+    c.ctu(1)
+    c.bins("C1 split=1")
+    cus = [([10, 26, 1, 34], [4, 4, 0, 2], (1, 1)), ([10], [1], (1, 0)), ([26, 26, 26, 26], [1, 3, 4, 2], (1, 1)),
+           ([18], [4], (0, 1))]
+    for k, (lumas, codes, (cbf_cb, cbf_cr)) in enumerate(cus):
+        x8, y8 = k & 1, k >> 1
+        c.bins("part=%d" % int(len(lumas) == 1))
+        modes_c = intra_cu(c, modes_map, 16 + 8 * x8, 8 * y8, 3, lumas, codes)
+        c.bins("cbf_c=%d cbf_c=%d" % (cbf_cb, cbf_cr))
+        if len(lumas) == 1:
+            cbf_l = int(cbf_cb == 1)
+            c.bins("cbf_l+1=%d" % cbf_l)
+            if cbf_l:
+                c.bins(xblk(c, 3, 0, lumas[0]))
+            c.bins(" ".join(xblk(c, 3, cidx, modes_c[0]) for cidx, cbf in ((1, cbf_cb), (2, cbf_cr)) if cbf))
+            c.tu(2 * x8, 2 * y8, 3, cbf_l, cbf_cb, cbf_cr, 1)
+        else:
+            for j in range(4):
+                c.bins("cbf_c+1=1 cbf_c+1=1 cbf_l=1 " + " ".join(
+                    xblk(c, 2, cidx, lumas[j] if cidx == 0 else modes_c[j]) for cidx in range(3)))
+                c.tu(2 * x8 + (j & 1), 2 * y8 + (j >> 1), 2, 1, 1, 1, 1)
+    c.bins("T0=0")
+    c.end(1)
+    ctu16(2, "split+1=0", 34, 3)
+    return c
+
+
+# 4:4:4 with transform skip up to 32x32: one 32x32 CU of mode 26 whose three blocks may all be skipped
+def case_tools444big():
+    c = Case("tools444big", width=32, height=32, log2_ctb=5, chroma=3, log2_max_tb=5, depth_intra=0, ts=1, ts_max=3,
+             implicit=1)
+    c.segment(0)
+    modes_map = ModeMap(5)
+    c.ctu(0)
+    c.bins("C0 I split=0")
+    mode_c = intra_cu(c, modes_map, 0, 0, 5, [26], [4])[0]
+    c.bins("cbf_c=1 cbf_c=1 cbf_l+1=1 " + " ".join(xblk(c, 5, cidx, 26 if cidx == 0 else mode_c) for cidx in range(3)))
+    c.tu(0, 0, 5, 1, 1, 1, 1)
+    c.bins("T0=1")
+    c.end(0)
+    return c
+
+
 if __name__ == "__main__":
     folder = sys.argv[1] if len(sys.argv) > 1 else "."
     os.makedirs(folder, exist_ok=True)
-    for make in (case_split16, case_pcm, case_sao, case_chroma422, case_chroma444, case_pcm422, case_pcm444):
+    for make in (case_split16, case_pcm, case_sao, case_chroma422, case_chroma444, case_pcm422, case_pcm444,
+                 case_tools420, case_tools422, case_tools444, case_tools444big):
         case = make()
         case.write(folder)
         print("wrote case %s (%d trace lines)" % (case.name, len(case.lines)))

@@ -29,6 +29,8 @@ module tb_ctu;
   logic [4:0] num_tile_cols_m1, num_tile_rows_m1;
   logic [`NEL_TILE_COL_BD*`NEL_CTB_COL_W-1:0] tile_col_bd;
   logic [`NEL_TILE_ROW_BD*`NEL_CTB_ROW_W-1:0] tile_row_bd;
+  logic ts_context_enabled, implicit_rdpcm_enabled, explicit_rdpcm_enabled;
+  logic [1:0] log2_max_ts_minus2;
 
   // Segment fields
   logic seg_start;
@@ -50,6 +52,7 @@ module tb_ctu;
   logic [2:0] byp_used;
   logic byp_done;
   logic tb_valid, tb_lower, tb_ts_allowed, tb_bypass, tb_sdh;
+  logic tb_ts_ctx, tb_explicit, tb_implicit;
   logic [2:0] tb_log2;
   logic [1:0] tb_cidx, tb_scan;
   logic rec_valid, rec_last;
@@ -108,6 +111,10 @@ module tb_ctu;
       .tq_bypass_enabled     (tq_bypass_enabled),
       .sdh_enabled           (sdh_enabled),
       .ts_enabled            (ts_enabled),
+      .ts_context_enabled    (ts_context_enabled),
+      .implicit_rdpcm_enabled(implicit_rdpcm_enabled),
+      .explicit_rdpcm_enabled(explicit_rdpcm_enabled),
+      .log2_max_ts_minus2    (log2_max_ts_minus2),
       .cu_qp_delta_enabled   (cu_qp_delta_enabled),
       .diff_cu_qp_delta_depth(diff_cu_qp_delta_depth),
       .tiles_enabled         (tiles_enabled),
@@ -164,6 +171,9 @@ module tb_ctu;
       .tb_ts_allowed         (tb_ts_allowed),
       .tb_bypass             (tb_bypass),
       .tb_sdh                (tb_sdh),
+      .tb_ts_ctx             (tb_ts_ctx),
+      .tb_explicit           (tb_explicit),
+      .tb_implicit           (tb_implicit),
       .tb_done               (tb_done),
       .ctu_rec_valid         (rec_valid),
       .ctu_rec_kind          (rec_kind),
@@ -286,6 +296,32 @@ module tb_ctu;
              nlines, nhdr, nexp);
   endtask
 
+  // Override the range-extension tools of the picture record. The unit decodes no bin of its own
+  // with them, so the trace stays valid and the handoff fields are checked against the testbench's
+  // own derivation alone.
+  bit forced;
+  task automatic force_tools();
+    int v;
+    forced = 1'b0;
+    if ($test$plusargs("ts_context")) begin
+      ts_context_enabled = 1'b1;
+      forced = 1'b1;
+    end
+    if ($test$plusargs("implicit_rdpcm")) begin
+      implicit_rdpcm_enabled = 1'b1;
+      forced = 1'b1;
+    end
+    if ($test$plusargs("explicit_rdpcm")) begin
+      explicit_rdpcm_enabled = 1'b1;
+      forced = 1'b1;
+    end
+    if ($value$plusargs("ts_max_log2=%d", v)) begin
+      ts_enabled = 1'b1;
+      log2_max_ts_minus2 = 2'(v - 2);
+      forced = 1'b1;
+    end
+  endtask
+
   // Picture, tiles and slice segment records of the header section
   task automatic parse_header();
     int p;
@@ -333,6 +369,11 @@ module tb_ctu;
         pic_h_ctb = field(w2, `NEL_PIC_W2_HEIGHT_LSB, `NEL_CTB_ROW_W);
         pic_size_ctb = field(w2, `NEL_PIC_W2_SIZE_LSB, `NEL_CTB_ADDR_W);
         chroma_format = field(w2, 37, 2);
+        ts_context_enabled = field(w2, `NEL_PIC_W2_TS_CTX, 1);
+        implicit_rdpcm_enabled = field(w2, `NEL_PIC_W2_IMPLICIT, 1);
+        explicit_rdpcm_enabled = field(w2, `NEL_PIC_W2_EXPLICIT, 1);
+        log2_max_ts_minus2 = field(w2, `NEL_PIC_W2_TS_MAX_LSB, 2);
+        force_tools();
       end else if (t == `NEL_REC_TILES) begin
         ncol = int'(field(hdr[p], 20, 5)) + 1;
         nrow = int'(field(hdr[p], 25, 5)) + 1;
@@ -353,6 +394,9 @@ module tb_ctu;
     end
     $display("picture %0dx%0d, CTB %0d, chroma format %0d, %0d slice segment records", pic_width,
              pic_height, 1 << log2_ctb, chroma_format, nseg);
+    $display("transform skip %0d up to %0dx%0d, context %0d, implicit RDPCM %0d, explicit RDPCM %0d%s",
+             ts_enabled, 4 << log2_max_ts_minus2, 4 << log2_max_ts_minus2, ts_context_enabled,
+             implicit_rdpcm_enabled, explicit_rdpcm_enabled, forced ? ", forced by the testbench" : "");
   endtask
 
   // Next trace line, checking CTU markers on the way
@@ -376,6 +420,8 @@ module tb_ctu;
   // the order luma, Cb upper, Cb lower, Cr upper, Cr lower
   int tp;
   logic [4:0] tu_blocks;
+  longint unsigned cu_w0, cu_w1, cu_w2, tu_w;
+  bit cu_seen;
 
   task automatic next_tu_block(output int cidx, output bit lower);
     longint unsigned w;
@@ -384,7 +430,16 @@ module tb_ctu;
     lower = 1'b0;
     while (tu_blocks == 5'd0 && tp < exp_end[job]) begin
       w = expw[tp];
-      if (field(w, 0, 8) == `NEL_REC_TU) tu_blocks = {w[46], w[32], w[45], w[31], w[30]};
+      if (field(w, 0, 8) == `NEL_REC_TU) begin
+        tu_blocks = {w[46], w[32], w[45], w[31], w[30]};
+        tu_w = w;
+      end
+      if (field(w, 0, 8) == `NEL_REC_CU) begin
+        cu_w0 = w;
+        cu_w1 = (field(w, 8, 12) >= 1) ? expw[tp+1] : 64'd0;
+        cu_w2 = (field(w, 8, 12) >= 2) ? expw[tp+2] : 64'd0;
+        cu_seen = 1'b1;
+      end
       tp = tp + 1 + int'(field(w, 8, 12));
     end
     for (k = 0; k < 5; k++) begin
@@ -397,26 +452,50 @@ module tb_ctu;
     end
   endtask
 
+  // Handoff fields from the picture record and the model's CU and TU records: the partition of the
+  // block's TU in an NxN CU, its IntraPredModeY or IntraPredModeC, and H.265 7.3.8.11
+  int ts_checks, implicit_blocks, explicit_blocks, large_ts_blocks;
+  task automatic expected_fields(input int l2, input int ci, output bit ts_allowed, output bit ts_ctx,
+                                 output bit expl, output bit impl);
+    int pred, size, q, mode;
+    bit nxn;
+    pred = int'(field(cu_w0, 28, 2));
+    nxn = (pred == 0) && (field(cu_w0, 30, 3) == 1);
+    size = 8 << field(cu_w0, 26, 2);
+    q = 0;
+    if (nxn) begin
+      if (int'(field(tu_w, 20, 4)) * 4 - int'(field(cu_w0, 20, 3)) * 8 >= size / 2) q += 1;
+      if (int'(field(tu_w, 24, 4)) * 4 - int'(field(cu_w0, 23, 3)) * 8 >= size / 2) q += 2;
+    end
+    if (ci == 0) mode = int'(field(cu_w0, 39 + 6 * q, 6));
+    else if (chroma_format == 2'd3 && nxn && q > 0) mode = int'(field(cu_w2, 6 * (q - 1), 6));
+    else mode = int'(field(cu_w1, 0, 6));
+    ts_allowed = ts_enabled && !cu_w0[33] && (l2 <= int'(log2_max_ts_minus2) + 2);
+    ts_ctx = ts_context_enabled;
+    expl = explicit_rdpcm_enabled && (pred == 1);
+    impl = implicit_rdpcm_enabled && (pred == 0) && (mode == 10 || mode == 26);
+  endtask
+
   // Residual block played by the testbench
   int res_left;
   bit res_active;
   task automatic take_block();
     string s;
-    int l2, ci, sc, ts, byp, sdh, tu_cidx;
-    bit tu_lower;
+    int l2, ci, sc, ts, byp, sdh, tu_cidx, n, m_ctx, m_expl, m_impl;
+    bit tu_lower, e_ts, e_ctx, e_expl, e_impl;
     peek(s);
     if (s.substr(0, 1) != "X ") begin
       fail($sformatf("transform block handed over, trace has '%s'", s));
       return;
     end
-    void'($sscanf(s, "X %d %d %d %d %d %d", l2, ci, sc, ts, byp, sdh));
+    n = $sscanf(s, "X %d %d %d %d %d %d %d %d %d", l2, ci, sc, ts, byp, sdh, m_ctx, m_expl, m_impl);
     next_tu_block(tu_cidx, tu_lower);
     if (tu_cidx != ci || tu_lower != tb_lower) begin
       fail($sformatf("block of cIdx %0d with tb_lower %0d, TU records give cIdx %0d lower %0d",
                      tb_cidx, tb_lower, tu_cidx, tu_lower));
       return;
     end
-    if (l2 != tb_log2 || ci != tb_cidx || sc != tb_scan || ts != tb_ts_allowed ||
+    if (l2 != tb_log2 || ci != tb_cidx || sc != tb_scan || (!forced && ts != tb_ts_allowed) ||
         byp != tb_bypass || sdh != tb_sdh) begin
       fail($sformatf(
            "block %0d %0d %0d %0d %0d %0d %0d, trace '%s'",
@@ -431,6 +510,47 @@ module tb_ctu;
            ));
       return;
     end
+
+    // Range-extension fields against the model's trace, unless the testbench forced the tools
+    if (!forced && n >= 9 && (m_ctx != tb_ts_ctx || m_expl != tb_explicit || m_impl != tb_implicit)) begin
+      fail($sformatf("block ts_ctx %0d explicit %0d implicit %0d, trace '%s'", tb_ts_ctx,
+                     tb_explicit, tb_implicit, s));
+      return;
+    end
+    if (!forced && n < 9 && (ts_context_enabled || implicit_rdpcm_enabled || explicit_rdpcm_enabled)) begin
+      fail($sformatf("range-extension tools on, trace line '%s' carries no handoff fields", s));
+      return;
+    end
+
+    // Range-extension fields against the records
+    if (!cu_seen) begin
+      fail("transform block before any CU record");
+      return;
+    end
+    expected_fields(l2, ci, e_ts, e_ctx, e_expl, e_impl);
+    if (e_ts != tb_ts_allowed || e_ctx != tb_ts_ctx || e_expl != tb_explicit ||
+        e_impl != tb_implicit) begin
+      fail($sformatf(
+           "block of %0dx%0d cIdx %0d: ts_allowed %0d ts_ctx %0d explicit %0d implicit %0d, records give %0d %0d %0d %0d (CU %016x)",
+           1 << l2,
+           1 << l2,
+           ci,
+           tb_ts_allowed,
+           tb_ts_ctx,
+           tb_explicit,
+           tb_implicit,
+           e_ts,
+           e_ctx,
+           e_expl,
+           e_impl,
+           cu_w0
+           ));
+      return;
+    end
+    ts_checks++;
+    if (tb_implicit) implicit_blocks++;
+    if (tb_explicit) explicit_blocks++;
+    if (tb_ts_allowed && l2 > 2) large_ts_blocks++;
     pass();
     while (lp < nlines && lines[lp] != "E") lp++;
     lp++;
@@ -719,6 +839,7 @@ module tb_ctu;
     end
     tp = ep;
     tu_blocks = 5'd0;
+    cu_seen = 1'b0;
   endtask
 
   task automatic do_abort();
@@ -840,7 +961,12 @@ module tb_ctu;
 
   string trace_file;
   string rec_file;
+  int min_count;
   initial begin
+    ts_checks = 0;
+    implicit_blocks = 0;
+    explicit_blocks = 0;
+    large_ts_blocks = 0;
     checks = 0;
     fails = 0;
     dead = 1'b0;
@@ -877,6 +1003,7 @@ module tb_ctu;
       ep = exp_start[job];
       tp = ep;
       tu_blocks = 5'd0;
+      cu_seen = 1'b0;
       parse_header();
       run_segments();
       // Let the queue drain, because the last records of a job can still wait behind a full
@@ -890,6 +1017,15 @@ module tb_ctu;
     if (err_seg >= 0 && errors_seen == 0) fail("expected segment error not raised");
     if (abort_seg >= 0 && aborts == 0) fail("abort not applied");
     $display("handoffs with the TU record queued under rec_afull: %0d", tight_handoffs);
+    $display("handoff fields checked on %0d blocks: %0d implicit RDPCM, %0d explicit RDPCM, %0d transform skip above 4x4",
+             ts_checks, implicit_blocks, explicit_blocks, large_ts_blocks);
+    if ($value$plusargs("min_implicit=%d", min_count) && implicit_blocks < min_count)
+      fail($sformatf("%0d blocks with implicit RDPCM, at least %0d expected", implicit_blocks, min_count));
+    if ($value$plusargs("min_explicit=%d", min_count) && explicit_blocks < min_count)
+      fail($sformatf("%0d blocks with explicit RDPCM, at least %0d expected", explicit_blocks, min_count));
+    if ($value$plusargs("min_large_ts=%d", min_count) && large_ts_blocks < min_count)
+      fail($sformatf("%0d blocks above 4x4 with transform skip, at least %0d expected", large_ts_blocks,
+                     min_count));
     if (rec_floor > 0 && tight_handoffs == 0) fail("no handoff met a rising rec_afull");
     if (perf) begin
       $display("perf: %0d bins in %0d cycles owned, %0.3f bins per cycle", perf_bins, perf_cycles,
