@@ -1337,8 +1337,9 @@ registered at each CTU, so a node wholly inside the picture is entered
 directly. A node that crosses the picture edge or lies outside it passes
 through one ``NONE`` cycle that skips it or applies the implicit split.
 
-``nel_ctu`` registers the picture fields that its candidates use, so they
-must be stable from the cycle before ``seg_start``. The segment fields are
+``nel_ctu`` registers the picture fields that its candidates and its
+residual handoff use, so they must be stable from the cycle before
+``seg_start``. The segment fields are
 taken at ``seg_start``. ``seg_num_ref_l0`` and ``seg_num_ref_l1`` carry
 ``num_ref_idx_l0_active_minus1`` and ``num_ref_idx_l1_active_minus1``, and
 ``seg_max_merge`` carries ``MaxNumMergeCand``.
@@ -1397,6 +1398,23 @@ are the same as with writes at the bin's own edge.
        decoded fields of the pushed words (``merge_flag``, ``merge_idx``
        and ``mvp_lX_flag`` of the last PU word, ``merge_idx`` of the skip
        CU word, ``rqt_root_cbf``, ``CuQpDeltaVal`` and the PCM sample)
+   * - ``nel_ctu_tt`` handoff fields ``tb_log2``, ``tb_cidx``,
+       ``tb_lower``, ``tb_scan``, ``tb_ts_allowed``, ``tb_bypass`` and
+       ``tb_sdh``
+     - in its cycle, at the first handoff of a transform unit
+     - the bin decides only that the handoff is taken and, through
+       ``cbf_luma``, whether its block is luma. Each field is then chosen
+       between a luma and a chroma value that is formed from registered
+       CU, transform-tree, mode and picture fields. The fields of the
+       next block of the unit are loaded from registers alone while
+       ``nel_res`` works
+   * - ``nel_ctu_tt`` range-extension fields ``tb_ts_ctx``,
+       ``tb_explicit`` and ``tb_implicit``
+     - in its cycle, with the other handoff fields
+     - ``tb_ts_ctx`` and ``tb_explicit`` come from the registered picture
+       fields and ``cu_intra_reg`` alone. ``tb_implicit`` is chosen, like
+       ``tb_scan``, between the conditions of the luma and the chroma
+       mode of the block's partition, both formed before the bin
    * - ``nel_ctu_rec`` pointers, count and open-record count
      - in its cycle
      - the room checks, ``ctu_rec_busy`` and the handoff read the count
@@ -1493,6 +1511,24 @@ Waiting for ``rec_afull`` to fall instead would keep
 the TU record queued while ``nel_res`` writes the records of the block, which
 must follow it.
 
+``nel_ctu_tt`` forms the handoff fields of a block from its own size
+(``log2TrafoSizeC`` for chroma in 4:2:0 and 4:2:2) and from the partition
+of its transform unit, which in an intra ``PART_NxN`` CU is the quadrant
+at depth 1 of the transform tree. That partition selects the
+``IntraPredModeY`` of a luma block and the ``IntraPredModeC`` of a chroma
+block (one per partition only in a 4:4:4 ``PART_NxN`` CU), from which
+``tb_scan`` and ``tb_implicit`` follow. ``tb_implicit`` is set for a mode
+of 10 or 26 after the 4:2:2 mapping, so a 4:2:2 chroma mode of 34 (an
+``intra_chroma_pred_mode`` of 1 or 2 that equals the luma mode of 26 or
+10) maps to 31 and has none, while its luma block has. ``tb_explicit`` is
+set in every block of an inter CU, whether or not the CU is bypassed,
+because ``explicit_rdpcm_flag`` follows a bypassed block as well as a
+transform-skipped one. The unit itself decodes no bin differently when
+these tools are on. The checker bound into ``nel_ctu`` asserts that every
+handoff field is stable from the third cycle after a handoff while
+``nel_res`` owns S1, that no block has both ``tb_explicit`` and
+``tb_implicit``, and that no bypassed block allows transform skip.
+
 The chroma format changes the transform tree, the intra syntax and the
 PCM sample counts.
 With ``chroma_format[1:0]`` equal to 2 every chroma cbf node holds two
@@ -1552,7 +1588,24 @@ The unit tests replay the reference model's bin traces with the core and
 streams, ``make test_ctu_x265`` for libx265 streams and ``make
 test_ctu_errors`` for damaged traces and aborts), in all three chroma
 formats. The testbench checks ``tb_lower`` at each handoff against the
-blocks that the model's TU record names. The ``hand`` streams of ``make
+blocks that the model's TU record names. It also derives every
+``tb_ts_allowed``, ``tb_ts_ctx``, ``tb_explicit`` and ``tb_implicit`` from
+the picture record and the model's CU and TU records (the partition from
+the TU position in an NxN CU, and the mode from the CU record), and
+compares the fields with the model's trace line where the trace carries
+them. The directed cases ``tools420``, ``tools422``, ``tools444`` and
+``tools444big`` turn the range-extension tools on, with the maximum
+transform-skip size at 8x8, 16x16 and 32x32, NxN CUs with mixed modes,
+4:2:2 chroma modes that keep 10 and 26 or map 34 to 31, and a bypassed
+intra CU. The ``tsf_`` streams of ``make test_ctu_random`` take the
+model's intra, P and B streams, with and without
+``cu_transquant_bypass_flag``, and turn the tools on in the picture fields
+with plusargs (``+ts_context``, ``+implicit_rdpcm``, ``+explicit_rdpcm``,
+``+ts_max_log2=N``). This changes no bin of the unit, so the trace stays
+valid and the fields are judged against the records alone. Each of these
+streams fails unless it reaches the counts of implicit RDPCM, explicit
+RDPCM or transform-skip blocks above 4x4 given with ``+min_implicit``,
+``+min_explicit`` and ``+min_large_ts``. The ``hand`` streams of ``make
 test_ctu_random`` run with ``+rec_floor=24``, which keeps the testbench's
 record FIFO at the ``rec_afull`` threshold, so every word that leaves the
 queue raises ``rec_afull`` in the next cycle. They reach handoffs whose TU
@@ -2382,7 +2435,10 @@ picture: ``pic_width[13:0]``, ``pic_height[12:0]``, ``log2_ctb[2:0]``,
 ``sao_enabled``, ``pcm_enabled``, ``pcm_bit_depth_y[3:0]``,
 ``pcm_bit_depth_c[3:0]``, ``log2_min_pcm[2:0]``, ``log2_max_pcm[2:0]``,
 ``tq_bypass_enabled``, ``sdh_enabled``, ``ts_enabled``,
-``cu_qp_delta_enabled``, ``diff_cu_qp_delta_depth[1:0]``,
+``ts_context_enabled``, ``implicit_rdpcm_enabled``,
+``explicit_rdpcm_enabled``, ``log2_max_ts_minus2[1:0]``
+(``log2_max_transform_skip_block_size_minus2``, picture record word 2 bits
+39 to 43), ``cu_qp_delta_enabled``, ``diff_cu_qp_delta_depth[1:0]``,
 ``tiles_enabled``, ``entropy_sync``, ``pic_w_ctb[8:0]``, ``pic_h_ctb[8:0]``,
 ``pic_size_ctb[17:0]``, ``num_tile_cols_m1[4:0]``,
 ``num_tile_rows_m1[4:0]``, ``tile_col_bd[21*9-1:0]`` and
