@@ -7,6 +7,17 @@
 #include <stddef.h>
 #include <setjmp.h>
 
+/* sps_range_extension() flags in syntax order */
+#define RANGE_TS_ROTATION 0
+#define RANGE_TS_CONTEXT 1
+#define RANGE_IMPLICIT_RDPCM 2
+#define RANGE_EXPLICIT_RDPCM 3
+#define RANGE_EXTENDED_PRECISION 4
+#define RANGE_INTRA_SMOOTHING_OFF 5
+#define RANGE_HIGH_PRECISION 6
+#define RANGE_PERSISTENT_RICE 7
+#define RANGE_BYPASS_ALIGNMENT 8
+
 /* Record types */
 #define REC_PICTURE 0x01
 #define REC_SCALING 0x02
@@ -77,7 +88,10 @@
 #define CTX_GT1 124
 #define CTX_GT2 148
 #define CTX_CBF_CHROMA4 154
-#define CTX_COUNT 155
+#define CTX_SIG_TS 155
+#define CTX_RDPCM 157
+#define CTX_RDPCM_DIR 159
+#define CTX_COUNT 161
 
 #define TRM_EOS 0
 #define TRM_SUBSET 1
@@ -209,7 +223,7 @@ typedef struct {
     int vui_present;
     vui_t vui;
     int ext_present, ext_range, ext_multilayer, ext_3d, ext_scc, ext_4bits;
-    /* sps_range_extension() flags in syntax order */
+    /* sps_range_extension() flags in syntax order, indexed by RANGE_* */
     int range_flags[9];
     /* derived */
     int sub_width, sub_height;
@@ -336,6 +350,11 @@ typedef struct {
     int chroma, bitdepth_c, range_ext;
     /* --random also draws the three above */
     int random_format;
+    /* transform-skip range-extension tools; ts_max_log2 is Log2MaxTransformSkipSize, 0 when
+       not given */
+    int ts_rotation, ts_context, implicit_rdpcm, explicit_rdpcm, intra_smoothing_off, ts_max_log2;
+    /* draw the six tools above from a generator of their own */
+    int random_ts_tools;
     /* damage: turn on range extension tool N, 1 to 9 in the SPS, 10 to 14 in the PPS */
     int range_tool;
     /* damage: separate_colour_plane_flag in a 4:4:4 SPS */
