@@ -1587,25 +1587,22 @@ The unit tests replay the reference model's bin traces with the core and
 ``make test_ctu_random`` for the random-syntax encoder's intra, P and B
 streams, ``make test_ctu_x265`` for libx265 streams and ``make
 test_ctu_errors`` for damaged traces and aborts), in all three chroma
-formats. The testbench checks ``tb_lower`` at each handoff against the
-blocks that the model's TU record names. It also derives every
-``tb_ts_allowed``, ``tb_ts_ctx``, ``tb_explicit`` and ``tb_implicit`` from
-the picture record and the model's CU and TU records (the partition from
-the TU position in an NxN CU, and the mode from the CU record), and
-compares the fields with the model's trace line where the trace carries
-them. The directed cases ``tools420``, ``tools422``, ``tools444`` and
-``tools444big`` turn the range-extension tools on, with the maximum
-transform-skip size at 8x8, 16x16 and 32x32, NxN CUs with mixed modes,
-4:2:2 chroma modes that keep 10 and 26 or map 34 to 31, and a bypassed
-intra CU. The ``tsf_`` streams of ``make test_ctu_random`` take the
-model's intra, P and B streams, with and without
-``cu_transquant_bypass_flag``, and turn the tools on in the picture fields
-with plusargs (``+ts_context``, ``+implicit_rdpcm``, ``+explicit_rdpcm``,
-``+ts_max_log2=N``). This changes no bin of the unit, so the trace stays
-valid and the fields are judged against the records alone. Each of these
-streams fails unless it reaches the counts of implicit RDPCM, explicit
-RDPCM or transform-skip blocks above 4x4 given with ``+min_implicit``,
-``+min_explicit`` and ``+min_large_ts``. The ``hand`` streams of ``make
+formats. The testbench checks every ``tb_`` field at each handoff against
+the model's trace, and ``tb_lower`` against the blocks that the model's TU
+record names. It also derives ``tb_ts_allowed``, ``tb_ts_ctx``,
+``tb_explicit`` and ``tb_implicit`` from the picture record and the model's
+CU and TU records (the partition from the TU position in an NxN CU, and the
+mode from the CU record), so each of these fields is judged twice. The
+directed cases ``tools420``, ``tools422``, ``tools444`` and ``tools444big``
+turn the range-extension tools on, with the largest transform-skip block
+at 8x8, 16x16 and 32x32, NxN CUs with mixed modes, 4:2:2 chroma modes that
+keep 10 and 26 or map 34 to 31, and a bypassed intra CU. The ``rts_``
+streams of ``make test_ctu_random`` add the encoder's intra, P and B
+streams with the tools, with and without ``cu_transquant_bypass_flag``, in
+every chroma format and with the tools drawn per stream. A stream given
+``+min_implicit``, ``+min_explicit`` or ``+min_large_ts`` fails unless it
+hands over that many blocks with implicit RDPCM, with explicit RDPCM or
+with transform skip above 4x4. The ``hand`` streams of ``make
 test_ctu_random`` run with ``+rec_floor=24``, which keeps the testbench's
 record FIFO at the ``rec_afull`` threshold, so every word that leaves the
 queue raises ``rec_afull`` in the next cycle. They reach handoffs whose TU

@@ -54,14 +54,12 @@ class Case:
             else:
                 self.lines.append(word[0] + (" " + word[1:] if word[1:] else ""))
 
-    # Handoff fields of a block of an intra CU (H.265 7.3.8.11), with the range-extension fields only when a tool is on
+    # Handoff fields of a block of an intra CU (H.265 7.3.8.11), explicit RDPCM being for inter CUs alone
     def block(self, log2, cidx, scan, tqb, mode):
         p = self.pic
         ts_allowed = int(p["ts"] and not tqb and log2 <= p["ts_max"] + 2)
-        line = "X %d %d %d %d %d %d" % (log2, cidx, scan, ts_allowed, tqb, p["sdh"])
-        if p["ts_ctx"] or p["implicit"] or p["explicit"]:
-            line += " %d 0 %d" % (p["ts_ctx"], int(p["implicit"] and mode in (10, 26)))
-        return line
+        return "X %d %d %d %d %d %d %d 0 %d" % (log2, cidx, scan, ts_allowed, tqb, p["sdh"], p["ts_ctx"],
+                                                int(p["implicit"] and mode in (10, 26)))
 
     def segment(self, index, qp=30, sao_luma=0, sao_chroma=0):
         self.segments.append(dict(index=index, qp=qp, sao_luma=sao_luma, sao_chroma=sao_chroma))

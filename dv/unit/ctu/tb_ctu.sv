@@ -296,32 +296,6 @@ module tb_ctu;
              nlines, nhdr, nexp);
   endtask
 
-  // Override the range-extension tools of the picture record. The unit decodes no bin of its own
-  // with them, so the trace stays valid and the handoff fields are checked against the testbench's
-  // own derivation alone.
-  bit forced;
-  task automatic force_tools();
-    int v;
-    forced = 1'b0;
-    if ($test$plusargs("ts_context")) begin
-      ts_context_enabled = 1'b1;
-      forced = 1'b1;
-    end
-    if ($test$plusargs("implicit_rdpcm")) begin
-      implicit_rdpcm_enabled = 1'b1;
-      forced = 1'b1;
-    end
-    if ($test$plusargs("explicit_rdpcm")) begin
-      explicit_rdpcm_enabled = 1'b1;
-      forced = 1'b1;
-    end
-    if ($value$plusargs("ts_max_log2=%d", v)) begin
-      ts_enabled = 1'b1;
-      log2_max_ts_minus2 = 2'(v - 2);
-      forced = 1'b1;
-    end
-  endtask
-
   // Picture, tiles and slice segment records of the header section
   task automatic parse_header();
     int p;
@@ -373,7 +347,6 @@ module tb_ctu;
         implicit_rdpcm_enabled = field(w2, `NEL_PIC_W2_IMPLICIT, 1);
         explicit_rdpcm_enabled = field(w2, `NEL_PIC_W2_EXPLICIT, 1);
         log2_max_ts_minus2 = field(w2, `NEL_PIC_W2_TS_MAX_LSB, 2);
-        force_tools();
       end else if (t == `NEL_REC_TILES) begin
         ncol = int'(field(hdr[p], 20, 5)) + 1;
         nrow = int'(field(hdr[p], 25, 5)) + 1;
@@ -394,9 +367,9 @@ module tb_ctu;
     end
     $display("picture %0dx%0d, CTB %0d, chroma format %0d, %0d slice segment records", pic_width,
              pic_height, 1 << log2_ctb, chroma_format, nseg);
-    $display("transform skip %0d up to %0dx%0d, context %0d, implicit RDPCM %0d, explicit RDPCM %0d%s",
+    $display("transform skip %0d up to %0dx%0d, context %0d, implicit RDPCM %0d, explicit RDPCM %0d",
              ts_enabled, 4 << log2_max_ts_minus2, 4 << log2_max_ts_minus2, ts_context_enabled,
-             implicit_rdpcm_enabled, explicit_rdpcm_enabled, forced ? ", forced by the testbench" : "");
+             implicit_rdpcm_enabled, explicit_rdpcm_enabled);
   endtask
 
   // Next trace line, checking CTU markers on the way
@@ -489,40 +462,37 @@ module tb_ctu;
       return;
     end
     n = $sscanf(s, "X %d %d %d %d %d %d %d %d %d", l2, ci, sc, ts, byp, sdh, m_ctx, m_expl, m_impl);
+    if (n != 9) begin
+      fail($sformatf("transform block line '%s' does not hold nine fields", s));
+      return;
+    end
     next_tu_block(tu_cidx, tu_lower);
     if (tu_cidx != ci || tu_lower != tb_lower) begin
       fail($sformatf("block of cIdx %0d with tb_lower %0d, TU records give cIdx %0d lower %0d",
                      tb_cidx, tb_lower, tu_cidx, tu_lower));
       return;
     end
-    if (l2 != tb_log2 || ci != tb_cidx || sc != tb_scan || (!forced && ts != tb_ts_allowed) ||
-        byp != tb_bypass || sdh != tb_sdh) begin
+    if (l2 != tb_log2 || ci != tb_cidx || sc != tb_scan || ts != tb_ts_allowed ||
+        byp != tb_bypass || sdh != tb_sdh || m_ctx != tb_ts_ctx || m_expl != tb_explicit ||
+        m_impl != tb_implicit) begin
       fail($sformatf(
-           "block %0d %0d %0d %0d %0d %0d %0d, trace '%s'",
+           "block %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d, trace '%s'",
            tb_log2,
            tb_cidx,
            tb_scan,
            tb_ts_allowed,
            tb_bypass,
            tb_sdh,
+           tb_ts_ctx,
+           tb_explicit,
+           tb_implicit,
            tb_lower,
            s
            ));
       return;
     end
 
-    // Range-extension fields against the model's trace, unless the testbench forced the tools
-    if (!forced && n >= 9 && (m_ctx != tb_ts_ctx || m_expl != tb_explicit || m_impl != tb_implicit)) begin
-      fail($sformatf("block ts_ctx %0d explicit %0d implicit %0d, trace '%s'", tb_ts_ctx,
-                     tb_explicit, tb_implicit, s));
-      return;
-    end
-    if (!forced && n < 9 && (ts_context_enabled || implicit_rdpcm_enabled || explicit_rdpcm_enabled)) begin
-      fail($sformatf("range-extension tools on, trace line '%s' carries no handoff fields", s));
-      return;
-    end
-
-    // Range-extension fields against the records
+    // The same fields from the picture record and the records of the CU and TU
     if (!cu_seen) begin
       fail("transform block before any CU record");
       return;

@@ -240,20 +240,21 @@ CTU_RANDOM += \
   hand420q~82~--ctb,16,--min-cb,3,--max-tb,4,--qp-delta,--inter,--frames,2,--width,96,--height,64~+rec_floor=24 \
   hand444~83~--chroma,3,--ctb,16,--min-cb,3,--max-tb,4,--qp-delta,--width,128,--height,96~+rec_floor=24
 
-# Range-extension handoff fields on streams without them: the testbench turns the tools on in the
-# picture fields, which changes no bin of the unit, and checks every block's fields against the
-# CU and TU records. Intra NxN CUs of every chroma format, 4:2:2 chroma modes, inter CUs with and
-# without cu_transquant_bypass_flag, and transform skip up to 32x32.
-CTU_TS_ALL := +ts_context,+implicit_rdpcm,+explicit_rdpcm
+# Transform-skip range-extension tools: intra NxN CUs of every chroma format, 4:2:2 chroma modes, inter
+# CUs with and without cu_transquant_bypass_flag, transform skip up to 32x32, and tools drawn per stream.
+# A stream with given counts fails unless it reaches that many blocks with implicit RDPCM, explicit RDPCM
+# or transform skip above 4x4.
+CTU_TS_ALL := --ts-context,--implicit-rdpcm,--explicit-rdpcm
 CTU_RANDOM += \
-  tsf_inter~5~--inter,--frames,2,--ctb,32,--depth-inter,3,--qp-delta~+ts_max_log2=5,$(CTU_TS_ALL),+min_explicit=1,+min_implicit=1,+min_large_ts=1 \
-  tsf_bypass~6~--inter,--frames,3,--ctb,32,--bypass,--wpp,--slices,3,--dep-slices~+ts_max_log2=3,$(CTU_TS_ALL),+min_explicit=1,+min_implicit=1 \
-  tsf_tskip~32~--ctb,32,--tskip,--scaling,--no-sdh~+ts_max_log2=4,+implicit_rdpcm,+min_implicit=1,+min_large_ts=1 \
-  tsf_i444nxn~71~--chroma,3,--ctb,16,--min-cb,3,--max-tb,4,--width,96,--height,64~+ts_max_log2=3,+implicit_rdpcm,+min_implicit=1 \
-  tsf_i444nxn16~72~--chroma,3,--ctb,32,--min-cb,4,--max-tb,4,--depth-intra,2,--width,128,--height,96~+ts_max_log2=2,+implicit_rdpcm,+min_implicit=1 \
-  tsf_i422modes~73~--chroma,2,--ctb,16,--min-cb,3,--max-tb,4,--width,128,--height,64~+ts_max_log2=2,+implicit_rdpcm,+min_implicit=1 \
-  tsf_i422inter~78~--chroma,2,--inter,--frames,3,--ctb,32,--min-cb,3,--pcm,--pcm-sizes,3,5~+ts_max_log2=4,$(CTU_TS_ALL),+min_explicit=1,+min_implicit=1 \
-  tsf_c444deep~62~--chroma,3,--ctb,64,--min-cb,3,--min-tb,2,--max-tb,5,--depth-intra,4,--depth-inter,4,--width,192,--height,128,--inter,--frames,2~+ts_max_log2=5,$(CTU_TS_ALL),+min_explicit=1,+min_large_ts=1 \
-  tsf_c444byp~68~--chroma,3,--bitdepth,10,--ctb,32,--pcm,--pcm-sizes,3,5,--tskip,--bypass~+ts_max_log2=5,+implicit_rdpcm,+min_implicit=1 \
-  tsf_deep~23~--ctb,64,--width,192,--height,128,--min-cb,3,--min-tb,2,--max-tb,5,--depth-intra,4~+ts_max_log2=4,+implicit_rdpcm,+min_implicit=1,+min_large_ts=1 \
-  $(foreach seed,5 9,tsf_fmt$(seed)~$(seed)~--random-format~+ts_max_log2=4,$(CTU_TS_ALL),+min_implicit=1)
+  rts_inter~5~--inter,--frames,2,--ctb,32,--depth-inter,3,--qp-delta,--ts-max-log2,5,$(CTU_TS_ALL)~+min_explicit=1,+min_implicit=1,+min_large_ts=1 \
+  rts_bypass~6~--inter,--frames,3,--ctb,32,--bypass,--wpp,--slices,3,--dep-slices,--ts-max-log2,3,$(CTU_TS_ALL)~+min_explicit=1,+min_implicit=1 \
+  rts_intra~32~--ctb,32,--scaling,--no-sdh,--ts-max-log2,4,--implicit-rdpcm~+min_implicit=1,+min_large_ts=1 \
+  rts_i444nxn~71~--chroma,3,--ctb,16,--min-cb,3,--max-tb,4,--width,96,--height,64,--ts-max-log2,3,--implicit-rdpcm~+min_implicit=1,+min_large_ts=1 \
+  rts_i444nxn16~72~--chroma,3,--ctb,32,--min-cb,4,--max-tb,4,--depth-intra,2,--width,128,--height,96,--ts-max-log2,2,--implicit-rdpcm,--ts-context~+min_implicit=1 \
+  rts_i422modes~73~--chroma,2,--ctb,16,--min-cb,3,--max-tb,4,--width,128,--height,64,--ts-max-log2,2,--implicit-rdpcm~+min_implicit=1 \
+  rts_i422inter~78~--chroma,2,--inter,--frames,3,--ctb,32,--min-cb,3,--pcm,--pcm-sizes,3,5,--ts-max-log2,4,$(CTU_TS_ALL)~+min_explicit=1,+min_implicit=1,+min_large_ts=1 \
+  rts_c444deep~62~--chroma,3,--ctb,64,--min-cb,3,--min-tb,2,--max-tb,5,--depth-intra,4,--depth-inter,4,--width,192,--height,128,--inter,--frames,2,--ts-max-log2,5,$(CTU_TS_ALL)~+min_explicit=1,+min_implicit=1,+min_large_ts=1 \
+  rts_c444byp~68~--chroma,3,--bitdepth,10,--ctb,32,--pcm,--pcm-sizes,3,5,--bypass,--ts-max-log2,5,--implicit-rdpcm,--inter,--frames,2~+min_implicit=1,+min_large_ts=1 \
+  rts_deep~23~--ctb,64,--width,192,--height,128,--min-cb,3,--min-tb,2,--max-tb,5,--depth-intra,4,--ts-max-log2,4,--implicit-rdpcm~+min_implicit=1,+min_large_ts=1 \
+  rts_explicit~11~--inter,--frames,3,--ctb,32,--qp,5,--density,80,--explicit-rdpcm,--tskip~+min_explicit=1 \
+  $(foreach seed,201 202 203 204 205 206 207 208,rts_rand$(seed)~$(seed)~--random-format,--random-ts-tools)
