@@ -1,6 +1,7 @@
 /* Random residual block generator: coefficient blocks binarized per ITU-T H.265
  * 7.3.8.11, 9.3.3.10, 9.3.3.11 and 9.3.4.2.4 to 9.3.4.2.7, with the project's
- * context numbering and the coefficient records they must produce. */
+ * context numbering and the coefficient records they must produce. The modes with a
+ * "ts" prefix also draw the transform-skip range-extension tools of each block. */
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -13,6 +14,9 @@
 #define CTX_SIG 82
 #define CTX_GT1 124
 #define CTX_GT2 148
+#define CTX_SIG_TS 155
+#define CTX_RDPCM 157
+#define CTX_RDPCM_DIR 159
 #define ERR_LEVEL_RANGE 4
 #define ERR_PREFIX_LIMIT 6
 
@@ -79,7 +83,20 @@ typedef struct {
     int c[32][32]; /* c[y][x] */
     int forced;    /* the code at scan position forced_pos stops at the prefix limit */
     int forced_pos;
+    /* Range-extension fields: tb_ts_ctx, tb_explicit and tb_implicit, and the decoded
+       explicit_rdpcm_flag and explicit_rdpcm_dir_flag */
+    int ts_ctx, explicit_on, implicit_on, rdpcm, rdpcm_dir;
 } block_t;
+
+/* Draw the range-extension tools of each block */
+static int ts_tools;
+
+/* Sign data hiding is off in a bypassed block, with explicit RDPCM, and in a transform-skipped
+   block under implicit RDPCM (7.3.8.11) */
+static int hide_off(const block_t *b)
+{
+    return b->bypass || b->rdpcm || (b->implicit_on && b->ts_flag);
+}
 
 static int last_ctx_inc(int log2, int cidx, int bin)
 {
@@ -130,6 +147,8 @@ static int sig_ctx(const block_t *b, int xs, int ys, int xc, int yc, int prev_cs
 {
     static const int map[16] = {0, 1, 4, 5, 2, 3, 4, 5, 6, 6, 8, 8, 7, 7, 8, 8};
     int s;
+    if (b->ts_ctx && (b->ts_flag || b->bypass))
+        return CTX_SIG_TS + (b->cidx ? 1 : 0);
     if (b->log2 == 2) {
         s = map[(yc << 2) + xc];
     } else if (xc + yc == 0) {
@@ -232,10 +251,18 @@ static void encode(block_t *b)
     int csbf[8][8];
     int first_sb_done = 0, prev_g1ctx = 1, prev_g1flag = 0, cut_done = 0, err_left = b->err;
 
-    fprintf(trace_file, "X %d %d %d %d %d %d %d\n", log2, cidx, scan, b->ts_allowed, b->bypass, b->sdh,
+    fprintf(trace_file, "X %d %d %d %d %d %d %d", log2, cidx, scan, b->ts_allowed, b->bypass, b->sdh,
             b->lower);
+    if (ts_tools)
+        fprintf(trace_file, " %d %d %d", b->ts_ctx, b->explicit_on, b->implicit_on);
+    fprintf(trace_file, "\n");
     if (b->ts_allowed)
         put_reg(CTX_TS + (cidx ? 1 : 0), b->ts_flag);
+    if (b->explicit_on && (b->ts_flag || b->bypass)) {
+        put_reg(CTX_RDPCM + (cidx ? 1 : 0), b->rdpcm);
+        if (b->rdpcm)
+            put_reg(CTX_RDPCM_DIR + (cidx ? 1 : 0), b->rdpcm_dir);
+    }
 
     /* Find the last significant coefficient in scan order */
     for (int i = nsb - 1; i >= 0 && last_sb < 0; i--) {
@@ -345,7 +372,7 @@ static void encode(block_t *b)
         prev_g1ctx = g1ctx;
         prev_g1flag = prev_flag;
 
-        int hidden = b->bypass ? 0 : (last_sig - first_sig > 3);
+        int hidden = hide_off(b) ? 0 : (last_sig - first_sig > 3);
 
         /* coeff_abs_level_greater2_flag */
         if (last_g1_pos >= 0) {
@@ -407,7 +434,8 @@ static void encode(block_t *b)
             rec_words[0] = 0x14ull | ((uint64_t)words << 8) | ((uint64_t)cidx << 20) |
                            ((uint64_t)xs << 22) | ((uint64_t)ys << 25) | (sigmap << 28) |
                            ((uint64_t)count << 44) |
-                           ((uint64_t)b->ts_flag << 49) | ((uint64_t)b->lower << 50);
+                           ((uint64_t)b->ts_flag << 49) | ((uint64_t)b->lower << 50) |
+                           ((uint64_t)b->rdpcm << 51) | ((uint64_t)b->rdpcm_dir << 52);
             for (int k = 0; k < count; k++)
                 rec_words[1 + k / 4] |= (uint64_t)(uint16_t)vals[k] << (16 * (k % 4));
             for (int w = 0; w <= words; w++)
@@ -435,7 +463,7 @@ static int pick_level(int style)
 static void fix_hidden_signs(block_t *b)
 {
     int sbl = b->log2 - 2, sbw = 1 << sbl;
-    if (!b->sdh || b->bypass)
+    if (!b->sdh || hide_off(b))
         return;
     for (int i = 0; i < sbw * sbw; i++) {
         int xs = scan_xy[sbl][b->scan][i][0], ys = scan_xy[sbl][b->scan][i][1];
@@ -468,6 +496,59 @@ static void fix_hidden_signs(block_t *b)
 /* Highest density step of random_block */
 static int density_cap = 5;
 
+/* Block kinds of the range-extension sweep, each drawn for every size and component:
+   transform skip with each tool, then bypassed blocks */
+enum {
+    KIND_TS_PLAIN,     /* transform skip, signs hidden as in version 1 */
+    KIND_TS_CTX,       /* transform skip with the single sig_coeff_flag context */
+    KIND_TS_IMPLICIT,  /* transform skip under implicit RDPCM, no sign hidden */
+    KIND_TS_EXPLICIT0, /* explicit_rdpcm_flag 0, signs hidden */
+    KIND_TS_DIR0,      /* explicit_rdpcm_flag 1, explicit_rdpcm_dir_flag 0 */
+    KIND_TS_DIR1,      /* explicit_rdpcm_flag 1, explicit_rdpcm_dir_flag 1 */
+    KIND_TS_OFF_IMPLICIT, /* implicit RDPCM without transform skip, signs hidden */
+    KIND_BYP_EXPLICIT0,
+    KIND_BYP_DIR0,
+    KIND_BYP_DIR1,
+    KIND_BYP_CTX,
+    KIND_BYP_PLAIN,
+    KINDS
+};
+static int force_kind = -1;
+
+/* Draw the tools of a block: transform skip up to a random largest size, then the tools of an
+   inter or an intra CU, or the forced sweep kind */
+static void draw_tools(block_t *b)
+{
+    int k = force_kind;
+    int max_log2 = rnd_range(2, 5);
+    if (k >= KIND_BYP_EXPLICIT0)
+        b->bypass = 1;
+    else if (k >= 0)
+        b->bypass = 0;
+    b->ts_allowed = !b->bypass && (k >= 0 || (b->log2 <= max_log2 && rnd_range(0, 5) != 0));
+    b->ts_flag = b->ts_allowed && (k >= 0 ? k != KIND_TS_OFF_IMPLICIT : rnd_range(0, 2) != 0);
+    b->ts_ctx = rnd_range(0, 1);
+    if (rnd_range(0, 1))
+        b->explicit_on = 1;
+    else
+        b->implicit_on = rnd_range(0, 1);
+    b->rdpcm = b->explicit_on && (b->ts_flag || b->bypass) && rnd_range(0, 1);
+    b->rdpcm_dir = b->rdpcm && rnd_range(0, 1);
+    if (k < 0)
+        return;
+    b->explicit_on = k == KIND_TS_EXPLICIT0 || k == KIND_TS_DIR0 || k == KIND_TS_DIR1 ||
+                     k == KIND_BYP_EXPLICIT0 || k == KIND_BYP_DIR0 || k == KIND_BYP_DIR1;
+    b->implicit_on = k == KIND_TS_IMPLICIT || k == KIND_TS_OFF_IMPLICIT;
+    b->rdpcm = k == KIND_TS_DIR0 || k == KIND_TS_DIR1 || k == KIND_BYP_DIR0 || k == KIND_BYP_DIR1;
+    b->rdpcm_dir = k == KIND_TS_DIR1 || k == KIND_BYP_DIR1;
+    if (k == KIND_TS_CTX || k == KIND_BYP_CTX)
+        b->ts_ctx = 1;
+    else if (k == KIND_TS_PLAIN || k == KIND_BYP_PLAIN)
+        b->ts_ctx = 0;
+    if (k == KIND_TS_PLAIN || k == KIND_TS_IMPLICIT || k == KIND_TS_EXPLICIT0 || k == KIND_TS_OFF_IMPLICIT)
+        b->sdh = 1;
+}
+
 static void random_block(block_t *b, int log2, int cidx, int scan, int err)
 {
     int n = 1 << log2, density = rnd_range(0, 5), style = rnd_range(0, 9);
@@ -482,8 +563,12 @@ static void random_block(block_t *b, int log2, int cidx, int scan, int err)
     b->lower = cidx > 0 && log2 < 5 && rnd_range(0, 2) == 0;
     b->bypass = rnd_range(0, 4) == 0;
     b->sdh = rnd_range(0, 1);
-    b->ts_allowed = (log2 == 2) && !b->bypass && rnd_range(0, 1);
-    b->ts_flag = b->ts_allowed ? rnd_range(0, 1) : 0;
+    if (ts_tools) {
+        draw_tools(b);
+    } else {
+        b->ts_allowed = (log2 == 2) && !b->bypass && rnd_range(0, 1);
+        b->ts_flag = b->ts_allowed ? rnd_range(0, 1) : 0;
+    }
     b->err = err;
     style = style < 6 ? 0 : style < 9 ? 1 : 2;
     for (int y = 0; y < n; y++) {
@@ -592,8 +677,12 @@ int main(int argc, char **argv)
 {
     const char *mode = argc > 5 ? argv[5] : "random";
     if (argc < 5) {
-        fprintf(stderr, "usage: res_gen SEED COUNT TRACE RECORDS [random|escapes|closes|wrap]\n");
+        fprintf(stderr, "usage: res_gen SEED COUNT TRACE RECORDS [random|escapes|closes|wrap|tstools|tscloses]\n");
         return 2;
+    }
+    if (!strcmp(mode, "tstools") || !strcmp(mode, "tscloses")) {
+        ts_tools = 1;
+        mode = !strcmp(mode, "tstools") ? "random" : "closes";
     }
     rng_state = 0x9E3779B97F4A7C15ull ^ (uint64_t)strtoull(argv[1], 0, 0);
     if (!rng_state)
@@ -636,6 +725,21 @@ int main(int argc, char **argv)
                     encode(&blk);
                     blocks++;
                     errs++;
+                }
+            }
+        }
+    }
+
+    /* Cover every kind of the range-extension sweep at every size and component first */
+    for (int log2 = 2; ts_tools && strcmp(mode, "random") == 0 && log2 <= 5; log2++) {
+        for (int cidx = 0; cidx < 3; cidx++) {
+            for (int kind = 0; kind < KINDS; kind++) {
+                for (int rep = 0; rep < 2; rep++) {
+                    force_kind = kind;
+                    random_block(&blk, log2, cidx, -1, 0);
+                    force_kind = -1;
+                    encode(&blk);
+                    blocks++;
                 }
             }
         }

@@ -230,7 +230,8 @@ module tb_res #(
         tb_cidx = 2'($urandom_range(2));
         tb_lower = 1'($urandom_range(1));
         tb_scan = 2'($urandom_range(2));
-        {tb_ts_allowed, tb_bypass, tb_sdh} = 3'($urandom_range(7));
+        {tb_ts_ctx, tb_explicit, tb_implicit, tb_ts_allowed, tb_bypass, tb_sdh} =
+            6'($urandom_range(63));
       end
 
       // Hand the next block over in the return cycle of this one

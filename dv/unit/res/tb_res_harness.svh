@@ -11,6 +11,9 @@
   logic tb_ts_allowed;
   logic tb_bypass;
   logic tb_sdh;
+  logic tb_ts_ctx;
+  logic tb_explicit;
+  logic tb_implicit;
   wire tb_done;
   wire res_err;
   wire [7:0] res_err_code;
@@ -45,6 +48,9 @@
       .tb_ts_allowed(tb_ts_allowed),
       .tb_bypass    (tb_bypass),
       .tb_sdh       (tb_sdh),
+      .tb_ts_ctx    (tb_ts_ctx),
+      .tb_explicit  (tb_explicit),
+      .tb_implicit  (tb_implicit),
       .tb_done      (tb_done),
       .res_err      (res_err),
       .res_err_code (res_err_code),
@@ -122,8 +128,11 @@
   endtask
 
   // Read the bin trace with the error and sub-block marks
+  // An X line holds log2, cIdx, scan, tb_ts_allowed, tb_bypass and tb_sdh, then optionally
+  // the lower flag, then optionally tb_ts_ctx, tb_explicit and tb_implicit. A line of six or
+  // nine fields takes the lower flag from the TU records.
   task automatic read_trace(input string path);
-    int fd, n, a, b, c, d, e, f, g, kind;
+    int fd, n, a, b, c, d, e, f, g, h, x, y, kind;
     string line;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -145,9 +154,23 @@
       ))
         "X": begin
           g = 0;
-          n = $sscanf(line, "X %d %d %d %d %d %d %d", a, b, c, d, e, f, g);
+          h = 0;
+          x = 0;
+          y = 0;
+          n = $sscanf(line, "X %d %d %d %d %d %d %d %d %d %d", a, b, c, d, e, f, g, h, x, y);
+          if (n == 9) begin
+            y = x;
+            x = h;
+            h = g;
+            g = 0;
+          end
+          if (n != 6 && n != 7 && n != 9 && n != 10) begin
+            $display("FAIL: X line of %0d fields in %s: %s", n, path, line);
+            $fatal(1);
+          end
           kind = K_X;
-          c = c | (d << 2) | (e << 3) | (f << 4) | (g << 5) | ((n >= 7) ? 64 : 0);
+          c = c | (d << 2) | (e << 3) | (f << 4) | (g << 5) | ((n == 7 || n == 10) ? 64 : 0) |
+              (h << 7) | (x << 8) | (y << 9);
           block_err.push_back(t_kind.size() != 0 && t_kind[t_kind.size()-1] == K_ERR);
           block_start.push_back(t_kind.size());
           block_first_sb.push_back(sb_pos.size());
@@ -300,6 +323,9 @@
     tb_ts_allowed = 1'b0;
     tb_bypass = 1'b0;
     tb_sdh = 1'b0;
+    tb_ts_ctx = 1'b0;
+    tb_explicit = 1'b0;
+    tb_implicit = 1'b0;
     s2_op = `NEL_OP_NONE;
     s2_fire = 1'b0;
     s2_bin = 1'b0;
@@ -324,6 +350,9 @@
     tb_ts_allowed = t_f[tpos][2];
     tb_bypass = t_f[tpos][3];
     tb_sdh = t_f[tpos][4];
+    tb_ts_ctx = t_f[tpos][7];
+    tb_explicit = t_f[tpos][8];
+    tb_implicit = t_f[tpos][9];
     tpos++;
   endtask
 

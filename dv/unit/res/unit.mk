@@ -22,6 +22,12 @@ RES_GEN_RUNS := 1:1500:85:10 2:1500:60:40 3:1500:100:0 4:1500:75:25
 # Generated runs with injected aborts: seed, blocks, fire percent, almost-full percent,
 # percent of good blocks aborted
 RES_GEN_ABORT_RUNS := 5:1500:85:10:50 6:1500:100:0:50
+# Generated runs with the transform-skip range-extension tools (transform skip at every size,
+# the transform-skip context, explicit and implicit RDPCM), first a sweep of every tool
+# combination at every size and component: seed, blocks, fire percent, almost-full percent,
+# percent of handoffs in the tb_done cycle (with other values on the block fields between
+# handoffs) and percent of good blocks aborted
+RES_TS_RUNS := 51:1500:85:10:0:0 52:1500:100:0:0:0 53:1500:60:40:50:0 54:1500:85:10:0:50
 # Model streams: seed and encoder options
 RES_MODEL_RUNS := 1: 2: 3:--tskip 4:--bypass 5:--escapes 6:--tskip,--density,3 7:--no-sdh 8:--escapes,--tskip
 # Model streams of 4:2:2 and 4:4:4: seed, percent of handoffs in the tb_done cycle and
@@ -81,6 +87,15 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	  $(call sim_run,tb_res,../files.f,+trace=gen$$seed.trace +records=gen$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +abort_pct=$$pct,$$seed) \
 	    >gen$$seed.log 2>&1 || { tail -20 gen$$seed.log; exit 1; }; \
 	  grep '^res:' gen$$seed.log | tail -1; tail -1 gen$$seed.log; runs=$$((runs + 1)); \
+	done; \
+	for run in $(RES_TS_RUNS); do \
+	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; b2b=$$5; pct=$$6; \
+	  extra=; [ "$$b2b" = 0 ] || extra="+b2b_pct=$$b2b +field_noise"; [ "$$pct" = 0 ] || extra="$$extra +abort_pct=$$pct"; \
+	  echo "test_res: range-extension tools, generated seed $$seed, $$count blocks, $$b2b% in the tb_done cycle, $$pct% aborted"; \
+	  ../res_gen $$seed $$count ts$$seed.trace ts$$seed.hex tstools; \
+	  $(call sim_run,tb_res,../files.f,+trace=ts$$seed.trace +records=ts$$seed.hex +fire_pct=$$fire +afull_pct=$$afull $$extra,$$seed) \
+	    >ts$$seed.log 2>&1 || { tail -20 ts$$seed.log; exit 1; }; \
+	  grep '^res:' ts$$seed.log | tail -2; tail -1 ts$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	for run in $(RES_MODEL_RUNS); do \
 	  seed=$${run%%:*}; opts=$$(echo "$${run#*:}" | tr ',' ' '); \
@@ -192,8 +207,10 @@ RES_ABORT_RUNS := 11:40:85:10:1:0 12:40:100:0:1:1 13:40:60:30:1:0 14:40:85:10:0:
 # Read errors in the closing cycle: generated blocks of every kind without errors, each replayed
 # with an abort one cycle before the closing cycle of every coded sub-block, in it, and in the cycle
 # after it, which follows a read error in the closing cycle: seed, blocks, fire and almost-full
-# percent, TAIL_OVERLAP, and 1 when a bin may fire in the abort cycle
-RES_CLOSE_RUNS := 16:60:85:10:1:0 17:60:100:0:0:1 18:60:60:30:1:1 19:60:85:10:0:0
+# percent, TAIL_OVERLAP, 1 when a bin may fire in the abort cycle, and the generator mode when
+# it is not closes (tscloses draws the transform-skip range-extension tools as well)
+RES_CLOSE_RUNS := 16:60:85:10:1:0 17:60:100:0:0:1 18:60:60:30:1:1 19:60:85:10:0:0 \
+  56:60:85:10:1:1:tscloses 57:60:100:0:0:0:tscloses
 
 $(RES_BUILD)/abort.f: $(RES_ABORT_SOURCES) $(RES_HARNESS) $(RES_UNIT_DIR)/unit.mk
 	$(call res_filelist,$@,$(RES_ABORT_SOURCES))
@@ -215,10 +232,10 @@ test_res_abort: $(RES_BUILD)/abort.f $(RES_BUILD)/res_gen
 	done; \
 	for run in $(RES_CLOSE_RUNS); do \
 	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; \
-	  overlap=$$5; late=$$6; name=abort/s$$seed; \
+	  overlap=$$5; late=$$6; mode=$${7:-closes}; name=abort/s$$seed; \
 	  if [ "$$late" = 1 ]; then late=+fire_at_abort; else late=; fi; \
-	  echo "test_res_abort: read errors in the closing cycle, seed $$seed, $$count blocks, fire $$fire%, almost full $$afull%, TAIL_OVERLAP $$overlap, $${late:-no fire at the abort}"; \
-	  if ./res_gen $$seed $$count $$name.trace $$name.hex closes && \
+	  echo "test_res_abort: read errors in the closing cycle, $$mode, seed $$seed, $$count blocks, fire $$fire%, almost full $$afull%, TAIL_OVERLAP $$overlap, $${late:-no fire at the abort}"; \
+	  if ./res_gen $$seed $$count $$name.trace $$name.hex $$mode && \
 	     $(call sim_run,tb_res_abort,abort.f,-GTAIL_OVERLAP=$$overlap +trace=$$name.trace +records=$$name.hex +seed=$$seed +fire_pct=$$fire +afull_pct=$$afull +halt=0 +every_sub_block +before=1 +after=1 $$late,$$seed) \
 	       >$$name.log 2>&1 && grep -q "^[1-9][0-9]* passed, 0 failed" $$name.log; then \
 	    pass=$$((pass + 1)); grep '^res_abort:' $$name.log | tail -3; tail -1 $$name.log; \
