@@ -1525,7 +1525,7 @@ set in every block of an inter CU, whether or not the CU is bypassed,
 because ``explicit_rdpcm_flag`` follows a bypassed block as well as a
 transform-skipped one. The unit itself decodes no bin differently when
 these tools are on. The checker bound into ``nel_ctu`` asserts that every
-handoff field is stable from the third cycle after a handoff while
+handoff field holds from the second cycle after a handoff while
 ``nel_res`` owns S1, that no block has both ``tb_explicit`` and
 ``tb_implicit``, and that no bypassed block allows transform skip.
 
