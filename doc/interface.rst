@@ -1166,6 +1166,13 @@ range or cut off changes no slot. ``HDR_TWO_PICS`` is raised by a slice
 segment with ``first_slice_segment_in_pic_flag`` equal to 1 after the
 access unit's first slice segment.
 
+A picture keeps the SPS and PPS that its first slice segment activated.
+An SPS or PPS that arrives between the picture's slice segments, or after
+its last one, is stored in its slot for later pictures, and the picture's
+later segments that name the same PPS id are parsed and decoded with the
+picture's own copy. H.265 7.4.2.4.2 allows such a unit only with the
+content of the active set, so a legal stream sees no difference.
+
 Header checks
 ~~~~~~~~~~~~~
 

@@ -450,6 +450,10 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
     int nrec, unit_seg = 0, err_seg = -1;
     size_t pos = 0;
     const sps_t *asps = NULL;
+    sps_t active_sps, pic_sps;
+    pps_t active_pps, pic_pps;
+    const sps_t *cur_sps = NULL;
+    const pps_t *cur_pps = NULL;
     const pps_t *apps = NULL;
     sps_t *sps_copy = NULL;
     pps_t *pps_copy = NULL;
@@ -568,6 +572,8 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
                     prev = segs[k].err && !segs[k].end_bad ? NULL : &segs[k].sh;
                     break;
                 }
+            s2 = cur_sps;
+            p2 = cur_pps;
             hdr_slice(&b, &g->sh, type, d, prev, &s2, &p2, &e);
             /* A header that needs bits past its NAL end is cut, not illegal */
             if (e == ERR_HDR_SLICE && b.pos > b.nbits)
@@ -601,11 +607,21 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
                 hdr_err = ERR_HDR_TWO_PICS;
             /* The first segment that found its parameter sets fixes the picture's, even if
                the rest of its header failed, so a picture of bad segments is still dispatched */
-            if ((!e || e == ERR_HDR_SLICE) && p2 && !asps) {
-                asps = s2;
-                apps = p2;
+            /* Later segments of a picture keep its sets when a unit of the same id arrives
+               between them, as the header path does */
+            if ((!e || e == ERR_HDR_SLICE) && p2 && g->sh.first_slice) {
+                pic_sps = *s2;
+                pic_pps = *p2;
+                cur_sps = &pic_sps;
+                cur_pps = &pic_pps;
             }
-            if (!e && asps && (p2 != apps))
+            if ((!e || e == ERR_HDR_SLICE) && p2 && !asps) {
+                active_sps = *s2;
+                active_pps = *p2;
+                asps = &active_sps;
+                apps = &active_pps;
+            }
+            if (!e && asps && p2->id != apps->id)
                 g->err = ERR_HDR_SLICE;
             nseg++;
             continue;

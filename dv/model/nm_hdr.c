@@ -986,12 +986,19 @@ int hdr_slice(bs_t *b, slice_t *sh, int nal_type, dec_t *d, const slice_t *prev,
         *err = ERR_HDR_SLICE;
         return -1;
     }
-    p = d ? d->pps[sh->pps_id] : *pps_out;
+    /* A picture's later segments keep the sets that its first segment activated */
+    if (d && *pps_out && !sh->first_slice && (*pps_out)->id == (int)sh->pps_id)
+        p = *pps_out;
+    else
+        p = d ? d->pps[sh->pps_id] : *pps_out;
     if (!p || !p->valid) {
         *err = ERR_HDR_NO_PPS;
         return -1;
     }
-    s = d ? d->sps[p->sps_id] : *sps_out;
+    if (d && p == *pps_out && *sps_out)
+        s = *sps_out;
+    else
+        s = d ? d->sps[p->sps_id] : *sps_out;
     if (!s || !s->valid) {
         *err = ERR_HDR_NO_SPS;
         return -1;
