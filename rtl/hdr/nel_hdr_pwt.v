@@ -58,8 +58,8 @@ module nel_hdr_pwt (
   reg [15:0] lo_reg, lo_next;
   reg [7:0] cw0_reg, cw0_next;
   reg [7:0] cw1_reg, cw1_next;
-  reg [7:0] co0_reg, co0_next;
-  reg [7:0] co1_reg, co1_next;
+  reg signed [17:0] co0_reg, co0_next;
+  reg signed [17:0] co1_reg, co1_next;
   reg [8:0] cw_full_reg, cw_full_next;
   reg [7:0] err_reg, err_next;
 
@@ -68,7 +68,7 @@ module nel_hdr_pwt (
   assign luma_denom = ld_reg;
   assign chroma_denom = cd_reg;
   assign rec_addr = addr_reg;
-  assign rec_wdata = {co1_reg, co0_reg, cw1_reg, cw0_reg, lo_reg, lw_reg};
+  assign rec_wdata = {offset_clip(co1_reg), offset_clip(co0_reg), cw1_reg, cw0_reg, lo_reg, lw_reg};
 
   wire signed [31:0] sval = el_value;
   wire [3:0] nref_m1 = list_reg ? nref_l1_m1 : nref_l0_m1;
@@ -85,7 +85,15 @@ module nel_hdr_pwt (
   // Chroma offset of ITU-T H.265 7.4.7.3 for 8-bit offset precision
   wire signed [17:0] cw_scaled = $signed({{9{cw_full_reg[8]}}, cw_full_reg}) <<< (3'd7 - cd_reg);
   wire signed [17:0] co_raw = 18'sd128 + $signed(el_value[17:0]) - cw_scaled;
-  wire [7:0] co_clip = (co_raw < -18'sd128) ? 8'h80 : (co_raw > 18'sd127) ? 8'h7F : co_raw[7:0];
+
+  // Clip the chroma offsets on their way to the table, because a clip after the element's sum
+  // does not fit the element decode cycle
+  function [7:0] offset_clip;
+    input signed [17:0] raw;
+    begin
+      offset_clip = (raw < -18'sd128) ? 8'h80 : (raw > 18'sd127) ? 8'h7F : raw[7:0];
+    end
+  endfunction
 
   always @(*) begin
     state_next   = state_reg;
@@ -168,8 +176,8 @@ module nel_hdr_pwt (
         lo_next   = 16'd0;
         cw0_next  = cw_default[7:0];
         cw1_next  = cw_default[7:0];
-        co0_next  = 8'd0;
-        co1_next  = 8'd0;
+        co0_next  = 18'sd0;
+        co1_next  = 18'sd0;
         comp_next = 1'b0;
         if (lflag) begin
           state_next = S_DLW;
@@ -224,10 +232,10 @@ module nel_hdr_pwt (
             state_next = S_FAIL;
           end else begin
             if (comp_reg) begin
-              co1_next   = co_clip;
+              co1_next   = co_raw;
               state_next = S_WRITE;
             end else begin
-              co0_next   = co_clip;
+              co0_next   = co_raw;
               comp_next  = 1'b1;
               state_next = S_DCW;
             end
@@ -283,8 +291,8 @@ module nel_hdr_pwt (
       lo_reg      <= 16'd0;
       cw0_reg     <= 8'd0;
       cw1_reg     <= 8'd0;
-      co0_reg     <= 8'd0;
-      co1_reg     <= 8'd0;
+      co0_reg     <= 18'sd0;
+      co1_reg     <= 18'sd0;
       cw_full_reg <= 9'd0;
       err_reg     <= 8'd0;
     end else begin
