@@ -121,10 +121,10 @@ is the quick way to the small build's slack estimate
 Results
 =======
 
-Every figure below holds for the RTL of revision ``0fd6663``, which later
-revisions have not changed. The synthesis and gate-level figures were
-measured on it, and each layout row names the revision of its run, at which
-the unit's RTL was the same. Slack is in ps
+Every figure below holds for the RTL of revision ``9cf6c2d``, which later
+revisions have not changed, unless its row names another revision. The
+synthesis figures were measured on it, and each layout row names the
+revision of its run, at which the unit's RTL was the same. Slack is in ps
 and area in um2. Cells are standard cells, with fill and tap cells left out
 of the layout counts. The layout area includes the macros, which take 817.2
 of the 2,062.6 um2 of ``nel_csr``.
@@ -143,22 +143,33 @@ Full design
      - slack at 450 MHz
    * - ``make synth``
      - ``nel_top_large``
-     - 497,444
-     - 116,352.4
-     - 15
-     - 48
-   * - ``make gate_netlist``
-     - ``nel_top_small``
-     - 185,996
-     - 70,803.1
+     - 502,532
+     - 116,950.9
      - 3
      - 36
+   * - ``make gate_netlist``
+     - ``nel_top_small``
+     - 189,019
+     - 71,001.6
+     - 11
+     - 44
 
 Both builds meet 450 MHz with more than the 33 ps asked. The latest path
-of the large build runs from the coding tree's quadtree size register
-(``u_ctl.q_log2_reg``) through the candidate's context index to
-``s2_state_reg``, a path of S1. The latest path of the small build runs in
-the header path (from the scaling-list parser's state register to the write data of an SPS store macro).
+of the large build runs from the residual unit's sub-block position
+register (``u_res.u_sig.cur_y_reg``) through the candidate's context index
+to ``s2_state_reg``, a path of S1. The latest path of the small build runs
+in the engine's descriptor reader (``u_desc.for_next_reg`` to
+``u_desc.range_end_reg``).
+
+The first run of ``make synth`` with the transform-skip tools, on
+``b075523``, missed the 33 ps asked by 23 ps. Its latest path ran in the
+header path, from the slice header parser's state register through the
+element decode and the sum and clip of a weighted-prediction chroma offset
+into ``u_pwt.co0_reg``, logic that the tools did not change. The offsets are
+now clipped on their way to the table instead (``9cf6c2d``), and the second
+run gave the figures above. The figures of ``0fd6663``, the revision before
+the tools, were 15 ps beyond the margin for the large build and 3 ps for
+the small one.
 
 On the RTL before the decided bin was taken off the owners' storage
 (``669e0d3``), the large build missed the 33 ps asked by 66 ps, with its
@@ -258,9 +269,10 @@ below the estimate. The lines tell which paths from the decoder are the
 deepest, not how much they keep. ``make synth`` times its written netlist
 again for them.
 
-The figures below were measured on the RTL of revision ``0fd6663``. The
-row before it comes from ``669e0d3``, on which the decided bin still drove
-storage that the next candidates do not read.
+The last ``make synth_paths`` row was measured on the RTL of revision
+``9cf6c2d``, and the rows before it on ``669e0d3``, on which the decided
+bin still drove storage that the next candidates do not read, and on
+``0fd6663``, the revision before the transform-skip tools.
 
 .. list-table::
    :header-rows: 1
@@ -288,6 +300,14 @@ storage that the next candidates do not read.
      - 517,239
      - 117,883.7
      - 6
+   * - ``make synth_paths``
+     - ``9cf6c2d``
+     - S2 registers of the large build (88) and the decided-bin group
+       (16,586 bits)
+     - 100 and 100
+     - 519,411
+     - 118,291.0
+     - 1
    * - ``make synth_paths PATHS_MARGIN=400``, S2 registers alone
      - ``18d1599``
      - S2 registers of the large build (88)
@@ -296,16 +316,24 @@ storage that the next candidates do not read.
      - 116,079.6
      - 55
 
-Both runs of ``make synth_paths`` meet the clock beyond both margins, so
-every path into the S2 registers, and every path from the decoder's
-registers into an owner register, has at least 100 ps to spare at 450 MHz
-by the estimate. On ``0fd6663`` the latest path runs from the coding tree's
-``log2_ctb_reg`` through the candidate's context index to
-``s2_state_reg``. The third row comes from release 1.0, when ``make
+The runs of ``make synth_paths`` on ``0fd6663`` and ``9cf6c2d`` meet the
+clock beyond both margins, so every path into the S2 registers, and every
+path from the decoder's registers into an owner register, has at least 100
+ps to spare at 450 MHz by the estimate. On ``9cf6c2d`` it does so with 1 ps
+beyond the margins. Its latest path runs from the residual unit's scan
+register (``u_res.scan_reg``) through the candidate's context index to
+``s2_state_reg``, and the next two, 11.6 and 12.1 ps beyond, start in the
+coding tree's CU size and transform-tree phase registers. On ``0fd6663`` the
+latest path ran from the coding tree's ``log2_ctb_reg`` through the
+candidate's context index to ``s2_state_reg``. The new transform-skip
+context of ``sig_coeff_flag`` enters the residual candidate from a register
+set one cycle after ``transform_skip_flag``, so it adds no logic after the
+position decode on that path. The third row comes from release 1.0, when ``make
 synth_paths`` asked for the S2 margin alone, and was not repeated.
 
-The decided-bin group holds 222 registers and about 4,140 bits of each engine on
-``0fd6663``, against 221 registers and 5,592 bits on ``669e0d3``. The wide
+The decided-bin group holds 226 registers and 16,586 bits for the four
+engines on ``9cf6c2d``, 20 bits more than on ``0fd6663``, where it held
+222 registers and about 4,140 bits of each engine, against 221 registers and 5,592 bits on ``669e0d3``. The wide
 record and syntax storage of the coding tree and the residual record banks
 left it (the PU words, the record queue words, the intra modes, the SAO
 fields and the bank levels). Their registers that are left are the phases,
@@ -408,14 +436,14 @@ the bin itself. Every path into the group keeps the 100 ps asked.
 
 The summaries of ``make synth`` and ``make synth_paths`` list the three
 paths from the decoder's registers that synthesis times as the deepest. On
-``0fd6663`` they end in the bypass suffix lengths of the residual coding
-(``u_res.u_byp.u_suffix.length_at``) and in ``u_ctu.u_pu.byp_val_reg``.
-Their slack by path, some -600 ps, comes from ideal clocks and no repair of
-large fan-outs and says nothing of the margin they keep. Layout gives the
-figures instead. The corner timing of ``make pnr`` reports the three worst
-setup paths from the decoder's range, offset and multiple registers and the
-byte feed's offset register at the WC corner of the routed unit. In the
-routed engine they end in the coding tree's record queue:
+``9cf6c2d``, as on ``0fd6663``, they end in the bypass suffix lengths of the
+residual coding (``u_res.u_byp.u_suffix.length_at``) or in the coding
+tree's record queue. Their slack by path, some -500 to -900 ps, comes from
+ideal clocks and no repair of large fan-outs and says nothing of the margin
+they keep. Layout gives the figures instead. The corner timing of ``make
+pnr`` reports the three worst setup paths from the decoder's range, offset
+and multiple registers and the byte feed's offset register at the WC corner
+of the routed unit. On ``9cf6c2d`` they are:
 
 .. list-table::
    :header-rows: 1
@@ -426,20 +454,23 @@ routed engine they end in the coding tree's record queue:
      - WC setup slack
    * - ``nel_eng``
      - ``u_bin.u_feed.off_reg[1]``
-     - ``u_ctu.u_rec.open_reg[0]``
-     - 191.8
-   * - ``nel_eng``
-     - ``u_bin.u_feed.off_reg[1]``
      - ``u_ctu.u_rec.open_reg[3]``
-     - 198.7
+     - 214.9
    * - ``nel_eng``
      - ``u_bin.u_feed.off_reg[1]``
-     - ``u_ctu.u_rec.open_reg[2]``
-     - 200.6
+     - ``u_ctu.u_rec.open_reg[0]``
+     - 215.4
+   * - ``nel_eng``
+     - ``u_bin.u_feed.off_reg[1]``
+     - ``u_res.u_byp.u_suffix.length_at[3][1]``
+     - 221.5
    * - ``nel_bin``
      - ``u_feed.off_reg[2]``
      - ``s2_byp_bits[0]`` (port)
-     - 229.0
+     - 193.8
+
+On ``0fd6663`` the three of the routed engine were 191.8, 198.7 and 200.6
+ps, all into the coding tree's record queue.
 
 With 400 ps asked of the S2 registers at release 1.0, the latest paths of
 the large build all ended in the S2 state register, and their slack at the
@@ -480,13 +511,13 @@ Layout units
 ------------
 
 Each row comes from ``make pnr_UNIT``, the target that ``make pnr`` runs for
-each unit, and every unit passes. The four units whose RTL changed when the
-decided bin was taken off the owners' storage and the read-error path was
-mended (``nel_bin``, ``nel_res``, ``nel_ctu`` and ``nel_eng``) were laid out
-again, at ``d3e8054`` or ``0fd6663``, whose RTL of those units is the RTL of
-this revision. The other units keep the rows of the revisions named, and
-their RTL has not changed since, except ``rtl/include/nel_defs.vh``, whose
-new context count and context name they do not use.
+each unit, and every unit passes. The five units whose RTL changed for the
+transform-skip tools (``nel_bin``, ``nel_res``, ``nel_ctu``, ``nel_hdr`` and
+``nel_eng``) were laid out again, at ``9cf6c2d`` or, for ``nel_bin``, at
+``b075523``, whose RTL of that unit is the same. The other units keep the
+rows of the revisions named, and their RTL has not changed since, except
+``rtl/include/nel_defs.vh``, whose new context names and picture record
+fields they do not use.
 
 .. list-table::
    :header-rows: 1
@@ -531,14 +562,14 @@ new context count and context name they do not use.
      - equivalent, x as don't-care
      - passed
    * - ``nel_bin``
-     - ``d3e8054``
-     - 18,889
+     - ``b075523``
+     - 19,750
      - 0
-     - 2,623.0
-     - 204.7
-     - 49.7
-     - 722.7
-     - 11.8
+     - 2,694.6
+     - 180.4
+     - 54.4
+     - 724.3
+     - 13.7
      - 0
      - 0
      - equivalent, x as don't-care
@@ -570,40 +601,40 @@ new context count and context name they do not use.
      - equivalent, x as don't-care
      - passed
    * - ``nel_res``
-     - ``0fd6663``
-     - 19,027
+     - ``9cf6c2d``
+     - 19,150
      - 0
-     - 2,136.8
-     - 226.1
-     - 51.0
-     - 559.3
-     - 12.4
+     - 2,158.6
+     - 213.5
+     - 53.5
+     - 552.8
+     - 13.8
      - 0
      - 0
      - equivalent, x as don't-care
      - passed
    * - ``nel_ctu``
-     - ``d3e8054``
-     - 25,278
+     - ``9cf6c2d``
+     - 24,922
      - 0
-     - 3,195.4
-     - 135.4
-     - 46.7
-     - 519.1
-     - 10.1
+     - 3,182.3
+     - 123.8
+     - 48.5
+     - 519.9
+     - 10.7
      - 0
      - 0
      - equivalent, x as don't-care
      - passed
    * - ``nel_hdr``
-     - ``669e0d3``
-     - 63,752
+     - ``9cf6c2d``
+     - 60,852
      - 33
-     - 51,798.4
-     - 263.6
-     - 45.0
-     - 575.9
-     - 7.6
+     - 51,616.9
+     - 197.4
+     - 52.5
+     - 573.7
+     - 13.8
      - 0
      - 0
      - equivalent, x as don't-care
@@ -622,14 +653,14 @@ new context count and context name they do not use.
      - equivalent, x free
      - passed
    * - ``nel_eng``
-     - ``0fd6663``
-     - 93,048
+     - ``9cf6c2d``
+     - 94,525
      - 2
-     - 12,219.4
-     - 122.6
-     - 49.3
-     - 550.6
-     - 9.9
+     - 12,391.4
+     - 166.3
+     - 47.6
+     - 663.8
+     - 10.8
      - 0
      - 0
      - equivalent, x as don't-care
