@@ -29,7 +29,9 @@ module nel_res_cov (
     input logic       span_wide
 );
 
+  localparam logic [4:0] P_START = 5'd1;
   localparam logic [4:0] P_TS = 5'd2;
+  localparam logic [4:0] P_LASTX = 5'd3;
   localparam logic [4:0] P_LASTY = 5'd4;
   localparam logic [4:0] P_SIG = 5'd8;
   localparam logic [4:0] P_RDPCM = 5'd17;
@@ -112,6 +114,26 @@ module nel_res_cov (
 
   c_rdpcm_dir1_bypassed :
   cover property (@(posedge clk) disable iff (!rst_n) rdir_bin && s2_bin && bypass_reg);
+
+  // Handoff held in P_START, then each way out of it
+  wire start_leave = s2_fire && phase_reg == P_START;
+
+  c_start_to_ts :
+  cover property (@(posedge clk) disable iff (!rst_n) start_leave ##1 phase_reg == P_TS);
+
+  c_start_to_rdpcm :
+  cover property (@(posedge clk) disable iff (!rst_n) start_leave ##1 phase_reg == P_RDPCM);
+
+  c_start_to_lastx :
+  cover property (@(posedge clk) disable iff (!rst_n) start_leave ##1 phase_reg == P_LASTX);
+
+  c_start_to_lastx_explicit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      start_leave && explicit_reg && !bypass_reg ##1 phase_reg == P_LASTX);
+
+  c_start_to_lastx_bypassed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      start_leave && bypass_reg && !explicit_reg ##1 phase_reg == P_LASTX);
 
   // Sub-blocks whose signs the RDPCM rules keep, and the cases that still hide one
   wire wide_close = close_we && sdh_reg && span_wide;

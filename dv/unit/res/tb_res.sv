@@ -46,6 +46,19 @@ module tb_res #(
   int b2b_starts;
   int late_starts[3];
   logic [29:0] cand_early;
+
+  // Handoffs held in P_START: the HANDOFF NONE in S2 does not fire in the tb_valid cycle and
+  // one to three cycles after it. Blocks are counted by the way out of P_START: transform skip
+  // allowed, bypassed with explicit RDPCM, explicit RDPCM without either, bypassed without
+  // explicit RDPCM, and the rest.
+  localparam logic [4:0] PHASE_START = 5'd1;
+  localparam int START_KINDS = 5;
+  int start_hold_pct;
+  int start_hold;
+  bit start_check;
+  int start_kind;
+  int start_blocks[START_KINDS];
+  int start_holds[START_KINDS];
   int byp_avail;
   bit debug;
 
@@ -87,6 +100,16 @@ module tb_res #(
     starting   = 1;
     past_trace = 0;
     got_words.delete();
+
+    // Draw a held handoff, with no draw when the run holds none
+    start_kind = tb_ts_allowed ? 0 : (tb_bypass && tb_explicit) ? 1 : tb_explicit ? 2 :
+        tb_bypass ? 3 : 4;
+    start_blocks[start_kind]++;
+    start_hold = 0;
+    if (start_hold_pct != 0 && $urandom_range(99) < start_hold_pct) begin
+      start_hold = $urandom_range(4, 2);
+      start_holds[start_kind]++;
+    end
   endtask
 
   // Pick the cycles from a return to the next handoff
@@ -110,10 +133,24 @@ module tb_res #(
                b2b_starts, late_starts[1], late_starts[2]);
       if (b2b_starts == 0) fail("no handoff in a tb_done cycle");
     end
+    if (start_hold_pct != 0) report_start_holds();
     if (perf) report_perf();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("test_res failed");
     $finish;
+  endtask
+
+  // Report the held handoffs by block kind, and fail a kind that the run holds too rarely
+  task automatic report_start_holds();
+    string names[START_KINDS];
+    names = '{"transform skip allowed", "bypassed with explicit RDPCM",
+              "explicit RDPCM only", "bypassed only", "other"};
+    for (int k = 0; k < START_KINDS; k++) begin
+      $display("res: held handoffs, %s: %0d of %0d blocks", names[k], start_holds[k],
+               start_blocks[k]);
+      if (start_blocks[k] >= 20 && start_holds[k] == 0)
+        fail($sformatf("no held handoff among %0d blocks of kind %s", start_blocks[k], names[k]));
+    end
   endtask
 
   // Report bins per busy cycle and the NONE cycles by reason
@@ -148,6 +185,7 @@ module tb_res #(
     if (!$value$plusargs("afull_pct=%d", afull_pct)) afull_pct = 10;
     if (!$value$plusargs("abort_pct=%d", abort_pct)) abort_pct = 0;
     if (!$value$plusargs("b2b_pct=%d", b2b_pct)) b2b_pct = 0;
+    if (!$value$plusargs("start_hold_pct=%d", start_hold_pct)) start_hold_pct = 0;
     field_noise = $test$plusargs("field_noise");
     debug = $test$plusargs("debug");
     perf = $test$plusargs("perf");
@@ -190,6 +228,10 @@ module tb_res #(
     ret_pos = 0;
     b2b_starts = 0;
     foreach (late_starts[i]) late_starts[i] = 0;
+    start_hold = 0;
+    start_check = 0;
+    foreach (start_blocks[i]) start_blocks[i] = 0;
+    foreach (start_holds[i]) start_holds[i] = 0;
 
     forever begin
       @(posedge clk);
@@ -206,6 +248,14 @@ module tb_res #(
       tb_valid = 1'b0;
       starting = 0;
 
+      // Check that a held handoff waits in P_START
+      if (start_check && dut.phase_reg !== PHASE_START) begin
+        fail($sformatf("held handoff in phase %0d, not P_START", dut.phase_reg));
+      end else if (start_check) begin
+        passed++;
+      end
+      start_check = 0;
+
       // Abort an injected block at its chosen cycle and go back to its start
       if (active && inject && (cycles == abort_at) && !tb_done && !res_err) begin
         abort = 1'b1;
@@ -217,6 +267,7 @@ module tb_res #(
         check_kept = 1;
         replay_pos = block_start_pos;
         tpos = block_start_pos;
+        start_hold = 0;
         hold_op = `NEL_OP_NONE;
         hold_n = {1'b0, `NEL_STALL_HANDOFF};
         idle_cycles = 0;
@@ -302,8 +353,10 @@ module tb_res #(
       end
       rec_afull = ($urandom_range(99) < afull_pct);
       s2_op = hold_op;
-      if (hold_op == `NEL_OP_NONE) s2_fire = 1'b1;
+      if (hold_op == `NEL_OP_NONE) s2_fire = (start_hold == 0);
       else s2_fire = ($urandom_range(99) < fire_pct);
+      start_check = starting && (start_hold != 0);
+      if (start_hold != 0) start_hold--;
 
       // Drive garbage on the late inputs, then sample the candidates
       s2_bin = $urandom_range(1);

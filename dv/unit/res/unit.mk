@@ -28,6 +28,13 @@ RES_GEN_ABORT_RUNS := 5:1500:85:10:50 6:1500:100:0:50
 # percent of handoffs in the tb_done cycle (with other values on the block fields between
 # handoffs) and percent of good blocks aborted
 RES_TS_RUNS := 51:1500:85:10:0:0 52:1500:100:0:0:0 53:1500:60:40:50:0 54:1500:85:10:0:50
+# Handoffs held in P_START, whose HANDOFF NONE does not fire in the tb_valid cycle and one to
+# three cycles after it, on blocks of every kind: generated seed, blocks, fire percent,
+# almost-full percent, percent of handoffs held, percent of handoffs in the tb_done cycle
+# (with other values on the block fields between handoffs), percent of good blocks aborted and
+# generator mode
+RES_START_RUNS := 61:1500:85:10:50:0:0:tstools 62:1500:100:0:70:50:0:tstools \
+  63:1500:60:40:30:0:50:tstools 64:1500:85:10:50:50:0:random
 # Model streams: seed and encoder options
 RES_MODEL_RUNS := 1: 2: 3:--tskip 4:--bypass 5:--escapes 6:--tskip,--density,3 7:--no-sdh 8:--escapes,--tskip
 # Model streams of 4:2:2 and 4:4:4: seed, percent of handoffs in the tb_done cycle and
@@ -96,6 +103,15 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	  $(call sim_run,tb_res,../files.f,+trace=ts$$seed.trace +records=ts$$seed.hex +fire_pct=$$fire +afull_pct=$$afull $$extra,$$seed) \
 	    >ts$$seed.log 2>&1 || { tail -20 ts$$seed.log; exit 1; }; \
 	  grep '^res:' ts$$seed.log | tail -2; tail -1 ts$$seed.log; runs=$$((runs + 1)); \
+	done; \
+	for run in $(RES_START_RUNS); do \
+	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; hold=$$5; b2b=$$6; pct=$$7; mode=$$8; \
+	  extra=; [ "$$b2b" = 0 ] || extra="+b2b_pct=$$b2b +field_noise"; [ "$$pct" = 0 ] || extra="$$extra +abort_pct=$$pct"; \
+	  echo "test_res: held handoffs, generated seed $$seed ($$mode), $$count blocks, $$hold% held, $$b2b% in the tb_done cycle, $$pct% aborted"; \
+	  ../res_gen $$seed $$count start$$seed.trace start$$seed.hex $$mode; \
+	  $(call sim_run,tb_res,../files.f,+trace=start$$seed.trace +records=start$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +start_hold_pct=$$hold $$extra,$$seed) \
+	    >start$$seed.log 2>&1 || { tail -20 start$$seed.log; exit 1; }; \
+	  grep '^res: \(held\|handoffs\|[0-9]* blocks aborted\)' start$$seed.log; tail -1 start$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	for run in $(RES_MODEL_RUNS); do \
 	  seed=$${run%%:*}; opts=$$(echo "$${run#*:}" | tr ',' ' '); \
