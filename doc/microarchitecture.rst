@@ -1124,6 +1124,19 @@ been written, and it neither takes nor makes a back-to-back handoff, because
 the test does not model which records of the previous block an abort just
 after such a handoff keeps.
 
+Four more generated runs hold the handoff in ``P_START``, as the engine
+does when S2 stalls. On 30 to 70 percent of the blocks the ``HANDOFF``
+``NONE`` in S2 does not fire in the ``tb_valid`` cycle or in the one to three
+cycles after it, and the test checks that the unit waits in ``P_START``
+and then takes its first bin from the right phase. Three of the runs draw
+the transform-skip range-extension tools, so the held blocks include
+blocks that allow transform skip, bypassed blocks with ``tb_explicit`` and
+blocks with ``tb_explicit`` that neither allow transform skip nor are
+bypassed. The runs report the held blocks of each kind, and a run fails
+when it holds none of a kind of which it has at least 20 blocks. Two of
+the runs also hand blocks over in the ``tb_done`` cycle, and one injects
+aborts.
+
 The unit test sets ``TAIL_OVERLAP`` to 1. The same test replays intra-only libx265 streams (two pictures each,
 decoded by the reference model into traces) with ``s2_fire`` always high,
 ``rec_afull`` low, the next block handed over in the cycle after
