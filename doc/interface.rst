@@ -987,7 +987,7 @@ Error codes
      - the CTU being decoded
    * - 0x02
      - ``EARLY_END``
-     - a terminate bin of 1 did not land on its substream end, an ``end_of_slice_segment_flag`` of 1 was decoded in a substream before the segment's last while entry points remain, even where it lands on that substream's end, or bytes other than ``cabac_zero_words`` follow the last substream
+     - a terminate bin of 1 did not land on its substream end (the last bit that the arithmetic decoder took is not 1, a bit from there to the byte boundary is not 0, or that boundary is not the substream end), an ``end_of_slice_segment_flag`` of 1 was decoded in a substream before the segment's last while entry points remain, even where it lands on that substream's end, or bytes other than ``cabac_zero_words`` follow the last substream
      - the CTU being decoded
    * - 0x03
      - ``QP_DELTA``
@@ -1027,7 +1027,7 @@ Error codes
      - the segment's first CTU
    * - 0x0C
      - ``PCM_ALIGN``
-     - a nonzero ``pcm_alignment_zero_bit``
+     - after a ``pcm_flag`` of 1, the last bit that the arithmetic decoder took is not 1, or a ``pcm_alignment_zero_bit`` is not 0
      - the CTU being decoded
    * - 0x0D
      - ``SYNTAX``

@@ -314,6 +314,9 @@ static void enc_align_zero(cab_t *c)
 static int dec_align_zero(pic_t *P)
 {
     cab_t *c = &P->cab;
+    /* The flush of a terminate bin of 1 ends on a bit of 1, the last one the decoder took */
+    if (c->pos == 0 || !((c->data[(c->pos - 1) >> 3] >> (7 - ((c->pos - 1) & 7))) & 1))
+        return 0;
     while (c->pos & 7) {
         if (c->pos >= c->end_bit)
             return 0;
