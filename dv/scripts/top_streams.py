@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Top-level test streams: natural, GOP, damaged, header error, rewrite, ring, aggregate, entry-point,
-record overflow, and 4:2:2 and 4:4:4 sets."""
+record overflow, 4:2:2 and 4:4:4, and transform-skip tool sets."""
 import argparse
 import os
 import random
@@ -1338,6 +1338,191 @@ def make_rext_rewrite(args):
 REXT_SETS = {"rext_pictures": make_rext_pictures, "rext_headers": make_rext_headers,
              "rext_rewrite": make_rext_rewrite}
 
+# Transform-skip range-extension tools of the model's encoder, each alone and all together, in
+# every chroma format at 8, 10 and 12 bits: name, encoder options
+TS_ALL = ("--ts-rotation --ts-context --implicit-rdpcm --explicit-rdpcm --intra-smoothing-off "
+          "--bypass")
+TS_TOOLS_CASES = (
+    ("rotation_420_8", "--seed 301 --width 128 --height 64 --tskip --ts-rotation --density 40 --qp 22"),
+    ("smoothing_422_10", "--seed 302 --width 128 --height 64 --chroma 2 --bitdepth 10 --tskip "
+     "--intra-smoothing-off --qp 27"),
+    ("context_444_12", "--seed 303 --width 128 --height 64 --chroma 3 --bitdepth 12 --ts-context "
+     "--ts-max-log2 5 --bypass --depth-intra 2 --density 50 --qp 30"),
+    ("context_420_inter", "--seed 304 --width 128 --height 64 --ctb 16 --ts-context --ts-max-log2 3 "
+     "--bypass --inter --frames 3 --depth-inter 2"),
+    ("implicit_420_8", "--seed 305 --width 128 --height 64 --ctb 16 --implicit-rdpcm --ts-max-log2 3 "
+     "--depth-intra 2 --density 60 --qp 22"),
+    ("implicit_422_12", "--seed 306 --width 128 --height 64 --chroma 2 --bitdepth 12 "
+     "--implicit-rdpcm --ts-max-log2 4 --depth-intra 2 --density 60"),
+    ("implicit_444_8", "--seed 307 --width 128 --height 64 --chroma 3 --implicit-rdpcm "
+     "--ts-max-log2 5 --depth-intra 3 --density 60"),
+    ("explicit_420_inter", "--seed 308 --width 128 --height 64 --explicit-rdpcm --tskip --inter "
+     "--frames 3 --density 50"),
+    ("explicit_444_bypass", "--seed 309 --width 128 --height 64 --chroma 3 --bitdepth 10 "
+     "--explicit-rdpcm --ts-max-log2 4 --bypass --inter --frames 3 --depth-inter 2"),
+    ("max2_420_10", "--seed 310 --width 128 --height 64 --bitdepth 10 --ts-max-log2 2"),
+    ("max3_422_8_wpp", "--seed 311 --width 160 --height 96 --chroma 2 --ts-max-log2 3 --wpp "
+     "--slices 2"),
+    ("max4_444_10_slices", "--seed 312 --width 160 --height 96 --ctb 16 --chroma 3 --bitdepth 10 "
+     "--ts-max-log2 4 --slices 3 --inter --frames 2"),
+    ("max5_420_12", "--seed 313 --width 128 --height 128 --ctb 64 --bitdepth 12 --ts-max-log2 5 "
+     "--depth-intra 3"),
+    ("all_420_8", "--seed 314 --width 160 --height 96 --ts-max-log2 5 --inter --frames 3 --wpp "
+     + TS_ALL),
+    ("all_422_10", "--seed 315 --width 160 --height 96 --ctb 16 --chroma 2 --bitdepth 10 "
+     "--ts-max-log2 4 --inter --frames 3 --slices 3 " + TS_ALL),
+    ("all_444_12", "--seed 316 --width 160 --height 96 --chroma 3 --bitdepth 12 --ts-max-log2 5 "
+     "--inter --frames 3 --wpp --slices 2 --depth-intra 2 --depth-inter 2 " + TS_ALL),
+    ("all_444_8_intra", "--seed 317 --width 128 --height 64 --chroma 3 --ts-max-log2 3 --frames 2 "
+     "--qp-delta " + TS_ALL),
+)
+
+# One stream with every tool on the large build, 16 pictures so that every engine decodes some
+TS_TOOLS_LARGE = (
+    ("all_444_10_large", "--seed 320 --width 416 --height 240 --chroma 3 --bitdepth 10 "
+     "--ts-max-log2 5 --inter --frames 16 --wpp --slices 2 " + TS_ALL),
+)
+
+# Picture record fields of the tools, with the SPS or PPS element that ffmpeg names for each
+TS_FIELDS = (
+    ("transform_skip_context_enabled_flag", "sps", 2, 39, 1),
+    ("implicit_rdpcm_enabled_flag", "sps", 2, 40, 1),
+    ("explicit_rdpcm_enabled_flag", "sps", 2, 41, 1),
+    ("log2_max_transform_skip_block_size_minus2", "pps", 2, 42, 3),
+    ("transform_skip_rotation_enabled_flag", "sps", 4, 6, 1),
+    ("intra_smoothing_disabled_flag", "sps", 4, 7, 1),
+)
+
+# The option that turns each field on
+TS_OPTIONS = {
+    "--ts-context": "transform_skip_context_enabled_flag",
+    "--implicit-rdpcm": "implicit_rdpcm_enabled_flag",
+    "--explicit-rdpcm": "explicit_rdpcm_enabled_flag",
+    "--ts-rotation": "transform_skip_rotation_enabled_flag",
+    "--intra-smoothing-off": "intra_smoothing_disabled_flag",
+}
+
+
+def job_words(records, job):
+    """Header section words of one job in a model record file."""
+    words = []
+    inside = False
+    for line in open(records):
+        line = line.strip()
+        if line.startswith("# job"):
+            inside = int(line.split()[2]) == job
+        elif line.startswith("#"):
+            inside = inside and line == "# job %d" % job
+        elif inside and line:
+            words.append(int(line, 16))
+    if not words or words[0] & 0xFF != 0x01:
+        raise SystemExit("top_streams: job %d of %s has no picture record" % (job, records))
+    return words
+
+
+def ts_wanted(options):
+    """Tool fields that the encoder options turn on."""
+    words = options.split()
+    wanted = dict((name, 0) for name, _, _, _, _ in TS_FIELDS)
+    for option, name in TS_OPTIONS.items():
+        if option in words:
+            wanted[name] = 1
+    if "--ts-max-log2" in words:
+        wanted["log2_max_transform_skip_block_size_minus2"] = int(
+            words[words.index("--ts-max-log2") + 1]) - 2
+    return wanted
+
+
+def check_ts_fields(path, records, jobs, wanted):
+    """The tool fields of the options are in ffmpeg's SPS and PPS and in every picture record."""
+    sections = ffmpeg_headers(path)
+    found = {}
+    for name, kind, _, _, _ in TS_FIELDS:
+        fields = [values for section, values in sections if section == kind]
+        if not fields:
+            raise SystemExit("top_streams: ffmpeg finds no %s in %s" % (kind, path))
+        found[name] = fields[-1].get(name, 0)
+    if found != wanted:
+        raise SystemExit("top_streams: ffmpeg reads the tools %s in %s, the options give %s"
+                         % (found, path, wanted))
+    for job in range(jobs):
+        words = job_words(records, job)
+        fields = dict((name, (words[word] >> lsb) & mask) for name, _, word, lsb, mask in TS_FIELDS)
+        if fields != wanted:
+            raise SystemExit("top_streams: %s job %d picture record tools %s, ffmpeg gives %s"
+                             % (path, job, fields, wanted))
+    log("%s: picture records carry the tools %s" % (os.path.basename(path), wanted))
+
+
+def encode_checked(args, name, options):
+    """One stream of the model's encoder, decoded by ffmpeg and with its headers traced."""
+    path = os.path.join(args.out, name + ".hevc")
+    log("encoding %s: %s" % (name, options))
+    subprocess.run([args.model, "encode"] + options.split() + ["-o", path], check=True,
+                   stdout=subprocess.DEVNULL)
+    check_legal(path)
+    subprocess.run([sys.executable, os.path.join(os.path.dirname(__file__), "hdr_compare.py"),
+                    "--model", args.model, path], check=True, stdout=subprocess.DEVNULL)
+    return path
+
+
+def make_ts_tools(args, cases):
+    manifest = Manifest(args.model)
+    for name, options in cases:
+        path = encode_checked(args, "ts_" + name, options)
+        with open(path, "rb") as handle:
+            units = split_access_units(handle.read())
+        bin_path = os.path.join(args.out, "ts_%s.bin" % name)
+        manifest.add(bin_path, units, ["ts_%s_au%d" % (name, k) for k in range(len(units))])
+        check_ts_fields(path, bin_path + ".records", len(units), ts_wanted(options))
+    manifest.write(args.manifest)
+
+
+# One-picture streams under SPS 0 and PPS 0: transform skip without range extensions alternates
+# with pictures whose SPS and PPS turn the tools on, so each PPS rewrite turns them on or off
+TS_REWRITE = {
+    "a": "--width 208 --height 120 --ctb 16 --slices 3 --tskip",
+    "b": "--width 208 --height 120 --ts-max-log2 5 " + TS_ALL,
+    "c": "--width 208 --height 120 --chroma 2 --bitdepth 10 --ts-max-log2 3 --implicit-rdpcm "
+         "--ts-context",
+}
+TS_REWRITE_ORDER = ("a", "b", "a", "c", "a", "b", "a", "c")
+
+
+def make_ts_rewrite(args):
+    sequence = []
+    names = []
+    wanted = []
+    for index, key in enumerate(TS_REWRITE_ORDER):
+        options = "--seed %d %s" % (340 + index, TS_REWRITE[key])
+        name = "ts_rewrite_%d%s" % (index, key)
+        path = encode_checked(args, name, options)
+        with open(path, "rb") as handle:
+            units = split_access_units(handle.read())
+        if len(units) != 1:
+            raise SystemExit("top_streams: %s holds %d access units" % (path, len(units)))
+        _, _, _, jobs = run_model(args.model, path, STREAM_BASE)
+        check_ts_fields(path, path + ".records", 1, ts_wanted(options))
+        sequence.append(units[0])
+        names.append(name)
+        wanted.append(ts_wanted(options))
+    manifest = Manifest(args.model)
+    path = os.path.join(args.out, "ts_rewrite.bin")
+    manifest.add(path, sequence, names, explicit=True)
+    check_legal(path)
+    for job, fields in enumerate(wanted):
+        words = job_words(path + ".records", job)
+        got = dict((name, (words[word] >> lsb) & mask) for name, _, word, lsb, mask in TS_FIELDS)
+        if got != fields:
+            raise SystemExit("top_streams: ts_rewrite job %d picture record tools %s, wanted %s"
+                             % (job, got, fields))
+    manifest.write(args.manifest)
+
+
+TS_SETS = {"ts_tools": lambda args: make_ts_tools(args, TS_TOOLS_CASES),
+           "ts_tools_large": lambda args: make_ts_tools(args, TS_TOOLS_LARGE),
+           "ts_rewrite": make_ts_rewrite}
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("set", choices=("natural", "natural_wpp", "natural_gop",
@@ -1351,7 +1536,7 @@ def main():
                                         "header_errors", "overflow", "startup",
                                         "overrun_sweep", "natural_rext", "natural_rext_gop",
                                         "perf_rext", "large_rext", "aggregate_rext")
-                        + tuple(REXT_SETS))
+                        + tuple(REXT_SETS) + tuple(TS_SETS))
     parser.add_argument("--out", required=True)
     parser.add_argument("--model", required=True)
     parser.add_argument("--manifest", required=True)
@@ -1408,6 +1593,8 @@ def main():
         make_overrun_sweep(args)
     elif args.set in REXT_SETS:
         REXT_SETS[args.set](args)
+    elif args.set in TS_SETS:
+        TS_SETS[args.set](args)
     elif args.set == "natural_rext":
         make_rext(args, REXT_INTRA)
     elif args.set == "natural_rext_gop":

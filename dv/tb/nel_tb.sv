@@ -100,6 +100,9 @@ module nel_tb;
   string set_name;
   nel_stream_cover stream_cover = new();
 
+  // Made on the first job whose picture record sets a transform-skip tool field
+  nel_ts_cov_pkg::nel_ts_cover ts_cover;
+
   // Engine counters and completion totals summed over the parts of a set
   longint unsigned set_busy, set_bins, set_pf_stall, set_fd_stall, set_rc_stall;
   longint unsigned set_cpl_bins, set_cpl_cycles, set_rec_bytes;
@@ -512,6 +515,7 @@ module nel_tb;
     end
     $display("test %s: %0d jobs and %0d record words compared", test_name, board.compared_jobs,
              board.compared_words);
+    sample_ts(jobs);
     if (!$test$plusargs("PER_SOURCE"))
       report_perf(set_name, bins_target_of(set_name), stall_target_of(set_name));
     if (test_name == "rewrite") check_rewrite_overlap(jobs);
@@ -547,6 +551,16 @@ module nel_tb;
     check(faults == 0, $sformatf(
           "every picture and segment start has its first bin, %0d faults", faults));
   endtask
+
+  // Sample the transform-skip cover points from the records the block wrote, then drop the copies
+  function automatic void sample_ts(ref nel_job jobs[$]);
+    foreach (jobs[i]) begin
+      if (jobs[i].got_words.size() == 0) continue;
+      if (ts_cover == null) ts_cover = new();
+      ts_cover.sample_job(jobs[i].got_words);
+      jobs[i].got_words.delete();
+    end
+  endfunction
 
   // A later access unit's header section is written while an earlier picture is still being written
   task automatic check_rewrite_overlap(nel_job jobs[$]);
@@ -626,6 +640,7 @@ module nel_tb;
     int unsigned seed = 1;
     int unsigned inter = 0;
     int unsigned format = 0;
+    int unsigned ts_tools = 0;
     int unsigned batch_size = 1;
     int unsigned damage_percent = 0;
     int unsigned read_error_percent = 0;
@@ -641,6 +656,7 @@ module nel_tb;
     void'($value$plusargs("RANDOM_SEED=%d", seed));
     void'($value$plusargs("RANDOM_INTER=%d", inter));
     void'($value$plusargs("RANDOM_FORMAT=%d", format));
+    void'($value$plusargs("RANDOM_TS=%d", ts_tools));
     void'($value$plusargs("RANDOM_BATCH=%d", batch_size));
     void'($value$plusargs("RANDOM_DAMAGE=%d", damage_percent));
     void'($value$plusargs("RANDOM_READ_ERRORS=%d", read_error_percent));
@@ -654,6 +670,7 @@ module nel_tb;
           spacing == "nonuniform" ? SPACING_NONUNIFORM : SPACING_ANY;
     params.inter_mode = inter != 0;
     params.format_mode = format != 0;
+    params.ts_tools_mode = ts_tools != 0;
     if (batch_size == 0) batch_size = 1;
     for (int k = 0; k < count; k++) begin
       nel_job jobs[$];
@@ -780,6 +797,7 @@ module nel_tb;
       foreach (jobs[i]) batch.push_back(jobs[i]);
       if ((k + 1) % batch_size == 0 || k + 1 == count) begin
         driver.run(batch);
+        sample_ts(batch);
         batch.delete();
       end
     end
@@ -1169,6 +1187,8 @@ module nel_tb;
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
 
+    if (ts_cover != null)
+      $display("test %s: transform-skip tools at the ports: %s", test_name, ts_cover.summary());
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) $fatal(1, "test %s failed", test_name);
     $finish;

@@ -165,6 +165,10 @@ package nel_tb_pkg;
     longint unsigned        push_cycle;
     longint unsigned        done_cycle;
 
+    // Record words read back from memory, kept when every one equals the model's
+    logic            [63:0] got_words     [$];
+    bit                     words_match;
+
     function nel_job copy();
       nel_job other = new();
       other.bs_addr = bs_addr;
@@ -886,6 +890,7 @@ package nel_tb_pkg;
     int unsigned      height;
     bit               inter_mode;
     bit               format_mode;
+    bit               ts_tools_mode;
     int unsigned      chroma_format    = 1;
     bit               range_ext;
     spacing_e         spacing_mode     = SPACING_ANY;
@@ -1013,7 +1018,7 @@ package nel_tb_pkg;
             "nelmodel encode --seed %0d --width %0d --height %0d --ctb %0d --min-cb %0d",
             " --min-tb %0d --max-tb %0d --depth-intra %0d --depth-inter %0d --tiles %0d %0d",
             "%s%s --slices %0d%s%s --pcm-sizes %0d %0d --pcm-bits %0d %0d%s%s%s%s%s%s%s%s%s%s",
-            " --density %0d --qp %0d --bitdepth %0d --frames %0d%s%s"
+            " --density %0d --qp %0d --bitdepth %0d --frames %0d%s%s%s"
           },
           seed,
           width,
@@ -1050,7 +1055,8 @@ package nel_tb_pkg;
           bitdepth,
           frames,
           inter ? " --inter" : "",
-          format_mode ? $sformatf(" --chroma %0d%s", chroma_format, range_ext ? " --range-ext" : "") : ""
+          format_mode ? $sformatf(" --chroma %0d%s", chroma_format, range_ext ? " --range-ext" : "") : "",
+          ts_tools_mode ? " --random-ts-tools" : ""
       );
     endfunction
 
@@ -1099,6 +1105,9 @@ package nel_tb_pkg;
         set("chroma", chroma_format);
         set("range_ext", range_ext);
       end
+
+      // The encoder draws each transform-skip tool from the stream seed
+      if (ts_tools_mode) set("random_ts_tools", 1);
       return nelmodel_encode_params();
     endfunction
   endclass
@@ -1175,8 +1184,10 @@ package nel_tb_pkg;
                 job.exp_rec_bytes));
         end
       end
+      job.got_words.delete();
       foreach (job.exp_words[i]) begin
         logic [63:0] got = mem.peek_word(job.rec_addr + 8 * i);
+        job.got_words.push_back(got);
         if (got !== job.exp_words[i]) begin
           if (mismatches < 8)
             $display(
@@ -1193,6 +1204,11 @@ package nel_tb_pkg;
       end
       check(mismatches == 0, $sformatf(
             "%s: %0d of %0d record words differ", job.name, mismatches, job.exp_words.size()));
+      job.words_match = mismatches == 0;
+
+      // Keep the words only for the transform-skip cover points, which read them after the run
+      if (!job.words_match || !nel_ts_cov_pkg::nel_ts_cover::wants(job.got_words))
+        job.got_words.delete();
       check_ctu_section(job, done, job.exp_known && job.exp_error == 0);
       compared_jobs++;
     endfunction

@@ -1,7 +1,7 @@
 # Top-level testbench targets
 
 TB_DIR      := dv/tb
-TB_SOURCES  := $(TB_DIR)/nel_axi_if.sv $(TB_DIR)/nel_record_pkg.sv $(TB_DIR)/nel_tb_pkg.sv $(TB_DIR)/nel_stream_cov.sv \
+TB_SOURCES  := $(TB_DIR)/nel_axi_if.sv $(TB_DIR)/nel_record_pkg.sv $(TB_DIR)/nel_ts_cov.sv $(TB_DIR)/nel_tb_pkg.sv $(TB_DIR)/nel_stream_cov.sv \
                $(TB_DIR)/nel_startup_mon.sv $(TB_DIR)/nel_tb.sv
 TB_CHECKERS  = $(sort $(wildcard dv/checkers/*.sv))
 TB_BUILD    := $(BUILD)/tb
@@ -238,6 +238,20 @@ TOP_TABLE += \
 TOP_TESTS += $(REXT_TESTS)
 TOP_STREAM_TESTS += random_rext random_rext_inter random_rext_depth4
 
+# Transform-skip range-extension tools: encoder streams with each tool alone and all together in
+# every chroma format, one stream with every tool on the large build, a PPS that turns the tools
+# on and off while the previous picture is decoding, and random streams that draw the tools
+# beside the other options
+TS_TESTS := ts_tools ts_tools_large ts_rewrite random_ts random_ts_inter
+TOP_TABLE += \
+  ts_tools:small:natural:ts_tools:+SET=ts_tools \
+  ts_tools_large:large:natural:ts_tools_large:+SET=ts_tools_large \
+  ts_rewrite:small:rewrite:ts_rewrite:+REWRITE_ALL \
+  random_ts:small:random:-:+RANDOM_COUNT=$(RANDOM_STREAMS);+RANDOM_SEED=7001;+RANDOM_FORMAT=1;+RANDOM_TS=1 \
+  random_ts_inter:small:random:-:+RANDOM_COUNT=$(RANDOM_STREAMS);+RANDOM_SEED=8001;+RANDOM_INTER=1;+RANDOM_FORMAT=1;+RANDOM_TS=1
+TOP_TESTS += $(TS_TESTS)
+TOP_STREAM_TESTS += random_ts random_ts_inter
+
 # Run one test in the simulator: name
 top_run = mkdir -p $(TB_LOGS) && \
   $(call top_stream_check,$(1),rm -rf $(call top_stream_dir,$(1)) && mkdir -p $(call top_stream_dir,$(1)) &&) \
@@ -359,4 +373,4 @@ cov_top: $(TOP_COV_DIR)/Vnel_tb $(foreach t,$(TOP_COV_TESTS),$(call top_manifest
 	exit $$failed
 
 # The coverage build is the small one
-TOP_COV_TESTS := $(filter-out random_large,$(TOP_COV_TESTS))
+TOP_COV_TESTS := $(filter-out random_large ts_tools_large,$(TOP_COV_TESTS))
