@@ -845,6 +845,12 @@ SPS_RANGE_FLAGS = (
     "cabac_bypass_alignment_enabled_flag",
 )
 
+# The tools of the SPS range extension that the block decodes
+SPS_TS_FLAGS = (
+    "transform_skip_rotation_enabled_flag", "transform_skip_context_enabled_flag",
+    "implicit_rdpcm_enabled_flag", "explicit_rdpcm_enabled_flag", "intra_smoothing_disabled_flag",
+)
+
 # Model encoder streams with PCM in the new formats, so the picture record carries PCM bit depths
 REXT_PCM_CASES = (
     ("pcm_422_12", "--seed 91 --width 64 --height 64 --ctb 16 --chroma 2 --bitdepth 12 --pcm "
@@ -1128,7 +1134,9 @@ def rext_reject_cases(args):
                unit.edited({33: [(element, element, ue_bits(depth - 8))]}),
                {HDR_UNSUP}, {"sps": {element: depth - 8}}, unit.data)
 
-    # SPS range extension: every tool off is accepted, each tool alone is rejected
+    # SPS range extension: every tool off is accepted, each transform-skip tool alone is accepted
+    # in a unit without transform skip, whose slice data it leaves as it was, and each other tool
+    # alone is rejected
     unit = base["444_12"]
     yield ("sps_range_all_off", unit.edited({33: [("sps_extension_present_flag",
                                                     "sps_extension_present_flag", sps_extension())]}),
@@ -1136,10 +1144,14 @@ def rext_reject_cases(args):
     for index, flag in enumerate(SPS_RANGE_FLAGS):
         flags = [0] * 9
         flags[index] = 1
+        decoded = flag in SPS_TS_FLAGS
+        unit = base["422_8"] if decoded else base["444_12"]
         yield ("sps_%s" % flag.replace("_enabled_flag", "").replace("_flag", ""),
                unit.edited({33: [("sps_extension_present_flag", "sps_extension_present_flag",
                                   sps_extension(flags))]}),
-               {HDR_UNSUP}, {"sps": {flag: 1, "sps_range_extension_flag": 1}}, unit.data)
+               {0} if decoded else {HDR_UNSUP}, {"sps": {flag: 1, "sps_range_extension_flag": 1}},
+               unit.data)
+    unit = base["444_12"]
     yield ("sps_scc", unit.edited({33: [("sps_extension_present_flag", "sps_extension_present_flag",
                                          sps_extension(scc=True))]}),
            {HDR_UNSUP}, {"sps": {"sps_scc_extension_flag": 1}}, unit.data)
@@ -1170,16 +1182,18 @@ def rext_reject_cases(args):
                              "log2_sao_offset_scale_luma": 0, "log2_sao_offset_scale_chroma": 0},
                      "sps": {"sps_range_extension_flag": 1}}, unit.data)
         depth = unit.value(33, "bit_depth_luma_minus8") + 8
-        for field, bits, value in (
-                ("log2_max_transform_skip_block_size_minus2", pps_extension(ts, log2_max_ts=2), 2),
-                ("cross_component_prediction_enabled_flag", pps_extension(ts, cross_component=1), 1),
+        for field, bits, value, error in (
+                ("log2_max_transform_skip_block_size_minus2", pps_extension(ts, log2_max_ts=4), 4,
+                 HDR_PARAM),
+                ("cross_component_prediction_enabled_flag", pps_extension(ts, cross_component=1), 1,
+                 HDR_UNSUP),
                 ("chroma_qp_offset_list_enabled_flag",
-                 pps_extension(ts, chroma_lists=(1, ((2, -3), (-1, 4)))), 1),
+                 pps_extension(ts, chroma_lists=(1, ((2, -3), (-1, 4)))), 1, HDR_UNSUP),
                 ("log2_sao_offset_scale_luma", pps_extension(ts, sao_luma=max(1, depth - 10)),
-                 max(1, depth - 10)),
-                ("log2_sao_offset_scale_chroma", pps_extension(ts, sao_chroma=1), 1)):
+                 max(1, depth - 10), HDR_UNSUP),
+                ("log2_sao_offset_scale_chroma", pps_extension(ts, sao_chroma=1), 1, HDR_UNSUP)):
             yield ("pps_%s_%s" % (field.replace("_enabled_flag", ""), format_name),
-                   unit.edited({34: [pps + (bits,)]}), {HDR_UNSUP}, {"pps": {field: value}},
+                   unit.edited({34: [pps + (bits,)]}), {error}, {"pps": {field: value}},
                    unit.data)
         yield ("pps_scc_%s" % format_name, unit.edited({34: [pps + (pps_extension(ts, scc=True),)]}),
                {HDR_UNSUP}, {"pps": {"pps_scc_extension_flag": 1}}, unit.data)

@@ -182,6 +182,7 @@ class eng_job;
   longint exp_bins;
   longint unsigned exp_words[$];
   longint unsigned got_words[$];
+  longint unsigned hdr_words[$];
   // Access unit in memory, and the model's picture bin count at each CTU-section record
   longint unsigned au_lo;
   longint unsigned au_hi;
@@ -672,6 +673,18 @@ module tb_eng_model;
   endtask
 
   eng_read_stop_cover read_stop_cover;
+
+  // Transform-skip cover points, from the header section given to the engine and its CTU records
+  nel_ts_cov_pkg::nel_ts_cover ts_cover;
+
+  function automatic void sample_ts(eng_job job);
+    logic [63:0] words[$];
+    foreach (job.hdr_words[w]) words.push_back(job.hdr_words[w]);
+    if (!nel_ts_cov_pkg::nel_ts_cover::wants(words)) return;
+    foreach (job.got_words[w]) words.push_back(job.got_words[w]);
+    if (ts_cover == null) ts_cover = new();
+    ts_cover.sample_job(words);
+  endfunction
   int read_stop_placements;
   int read_stop_failures;
   int read_stop_at_close;
@@ -818,6 +831,7 @@ module tb_eng_model;
       for (int w = 0; w < words; w++) begin
         longint unsigned word = nelmodel_job_word(j, 0, w);
         mem.write_word(job.rec_base + 8 * w, word);
+        job.hdr_words.push_back(word);
         if (w == at) begin
           if (word[7:0] == `NEL_REC_SLICE) job.seg_count++;
           at += int'(word[19:8]) + 1;
@@ -1011,6 +1025,7 @@ module tb_eng_model;
             (first < job.got_words.size()) ? job.got_words[first] : 0,
             (first < job.exp_words.size()) ? job.exp_words[first] : 0
             ));
+      if (first < 0) sample_ts(job);
       if ((first >= 0) && (dump_dir != "")) begin
         dump_words($sformatf("%s/%s_job%0d.got", dump_dir, name, job.index), job.got_words);
         dump_words($sformatf("%s/%s_job%0d.exp", dump_dir, name, job.index), job.exp_words);
@@ -1221,6 +1236,7 @@ module tb_eng_model;
       $display("startup: dispatch to first bin, pictures %s", startup_text(pic_startup, 0));
     end
     $display("startup: segment record to first bin, segments %s", startup_text(seg_startup, 0));
+    if (ts_cover != null) $display("transform-skip tools at the ports: %s", ts_cover.summary());
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

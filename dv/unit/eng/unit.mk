@@ -27,7 +27,7 @@ ENG_MODEL_RTL := $(wildcard rtl/common/macros/*.v) rtl/common/nel_ram_hold.v rtl
   $(ENG_SEQ_PARTS) rtl/eng/nel_eng.v
 ENG_MODEL_DV := dv/checkers/nel_fifo_chk.sv dv/checkers/nel_nal_chk.sv dv/checkers/nel_bin_chk.sv \
   dv/checkers/nel_ctu_chk.sv dv/checkers/nel_ctu_ipm_chk.sv dv/checkers/nel_res_chk.sv dv/checkers/nel_res_byp_chk.sv \
-  dv/checkers/nel_eng_chk.sv dv/checkers/nel_stall_mon.sv dv/tb/nel_record_pkg.sv \
+  dv/checkers/nel_eng_chk.sv dv/checkers/nel_stall_mon.sv dv/tb/nel_record_pkg.sv dv/tb/nel_ts_cov.sv \
   dv/unit/eng/tb_eng_model.sv
 
 # Natural streams: name, source, size, libx265 parameters, pictures (2 unless given), pixel format
@@ -101,6 +101,29 @@ ENG_MODEL_RANDOM := \
   wpp18ep~41~--ctb,16,--width,112,--height,320,--wpp,--max-tb,4,--segment-ctus,129,--frames,2 \
   tiles20~42~--ctb,16,--width,192,--height,128,--tiles,6,4,--max-tb,4,--segment-ctus,80,--frames,2 \
   c444cu64wpp~71~--chroma,3,--ctb,64,--min-cb,6,--min-tb,2,--max-tb,5,--depth-intra,4,--depth-inter,4,--width,256,--height,192,--wpp,--inter,--frames,2
+
+# Transform-skip range-extension tools, each alone and all together, in the three chroma formats
+# at 8, 10 and 12 bits, intra and inter, with transform skip up to 4x4, 8x8, 16x16 and 32x32
+ENG_TS_ALL := --ts-rotation,--ts-context,--implicit-rdpcm,--explicit-rdpcm,--intra-smoothing-off
+ENG_MODEL_RANDOM += \
+  ts_rot420~401~--width,128,--height,64,--tskip,--ts-rotation,--density,40 \
+  ts_smooth422b10~402~--width,128,--height,64,--chroma,2,--bitdepth,10,--tskip,--intra-smoothing-off \
+  ts_ctx444b12~403~--width,128,--height,64,--chroma,3,--bitdepth,12,--ts-context,--ts-max-log2,5,--bypass,--depth-intra,2,--density,50 \
+  ts_ctx420inter~404~--width,128,--height,64,--ctb,16,--ts-context,--ts-max-log2,3,--bypass,--inter,--frames,3,--depth-inter,2 \
+  ts_impl420~405~--width,128,--height,64,--ctb,16,--implicit-rdpcm,--ts-max-log2,3,--depth-intra,2,--density,60 \
+  ts_impl422b12~406~--width,128,--height,64,--chroma,2,--bitdepth,12,--implicit-rdpcm,--ts-max-log2,4,--depth-intra,2,--density,60 \
+  ts_impl444~407~--width,128,--height,64,--chroma,3,--implicit-rdpcm,--ts-max-log2,5,--depth-intra,3,--density,60 \
+  ts_expl420inter~408~--width,128,--height,64,--explicit-rdpcm,--tskip,--inter,--frames,3,--density,50 \
+  ts_expl444byp~409~--width,128,--height,64,--chroma,3,--bitdepth,10,--explicit-rdpcm,--ts-max-log2,4,--bypass,--inter,--frames,3,--depth-inter,2 \
+  ts_max2b10~410~--width,128,--height,64,--bitdepth,10,--ts-max-log2,2 \
+  ts_max3c422wpp~411~--width,160,--height,96,--chroma,2,--ts-max-log2,3,--wpp,--slices,2 \
+  ts_max4c444s3~412~--width,160,--height,96,--ctb,16,--chroma,3,--bitdepth,10,--ts-max-log2,4,--slices,3,--inter,--frames,2 \
+  ts_max5b12~413~--width,128,--height,128,--ctb,64,--bitdepth,12,--ts-max-log2,5,--depth-intra,3 \
+  ts_all420wpp~414~--width,160,--height,96,--ts-max-log2,5,--bypass,--inter,--frames,3,--wpp,$(ENG_TS_ALL) \
+  ts_all422b10s3~415~--width,160,--height,96,--ctb,16,--chroma,2,--bitdepth,10,--ts-max-log2,4,--bypass,--inter,--frames,3,--slices,3,$(ENG_TS_ALL) \
+  ts_all444b12wpp~416~--width,160,--height,96,--chroma,3,--bitdepth,12,--ts-max-log2,5,--bypass,--inter,--frames,3,--wpp,--slices,2,--depth-intra,2,--depth-inter,2,$(ENG_TS_ALL) \
+  ts_all444intra~417~--width,128,--height,64,--chroma,3,--ts-max-log2,3,--bypass,--frames,2,--qp-delta,$(ENG_TS_ALL) \
+  ts_all420max2~418~--width,128,--height,64,--ctb,16,--ts-max-log2,2,--bypass,--inter,--frames,2,--slices,2,$(ENG_TS_ALL)
 
 # Damaged encoder streams: name, encoder seed, encoder options, error that the model must give.
 # In the _noend streams the first segment has more than 16 entry points and no end flag on its
@@ -247,7 +270,7 @@ test_eng_model: $(ENG_MODEL_BUILD)/files.f $(ENG_MODEL_MANIFEST)
 	@mkdir -p $(ENG_MODEL_BUILD)/diff
 	@{ $(call sim_run,tb_eng_model,$<,$(MODEL_DPI),$(SEED)) +MANIFEST=$(ENG_MODEL_MANIFEST) \
 	   +DUMP=$(ENG_MODEL_BUILD)/diff $(ENG_MODEL_ARGS); echo $$? >$(ENG_MODEL_BUILD)/status; } 2>&1 | \
-	   tee $(ENG_MODEL_BUILD)/sim.log | grep -E "^(stream|perf|FAIL|[0-9]+ (passed|streams))|Error|error" ; true
+	   tee $(ENG_MODEL_BUILD)/sim.log | grep -E "^(stream|perf|FAIL|transform-skip|[0-9]+ (passed|streams))|Error|error" ; true
 	@echo "test_eng_model: bitstream read errors, seed $(SEED)"
 	@{ $(call sim_run,tb_eng_model,$<,$(MODEL_DPI),$(SEED)) +MANIFEST=$(ENG_MODEL_BS_MANIFEST) \
 	   +DUMP=$(ENG_MODEL_BUILD)/diff $(ENG_MODEL_ARGS); echo $$? >$(ENG_MODEL_BUILD)/bs_status; } 2>&1 | \
