@@ -390,6 +390,75 @@ Read from the model's records, the libx265 sets reach the ``PART_NxN``,
 5001 and 6001 add PCM in both formats and both ``CuQpDeltaVal`` ends, and
 ``random_rext_depth4`` adds the depth 4 cbfs.
 
+Transform-skip tool tests
+=========================
+
+The six transform-skip tools of the SPS and PPS range extensions are
+checked through the ports of the engine and of both builds, against the
+reference model, which decodes them as H.265 7.3.8.11 and 9.3.4.2.5 give
+them. The streams come from the model's encoder, because libx265 codes none
+of these tools. ffmpeg decodes every tool, so ``dv/scripts/top_streams.py``
+requires ffmpeg with ``-err_detect explode`` to decode each stream without a
+message, the model's headers to match ffmpeg's ``trace_headers`` field by
+field, and the tool fields of every picture record to be those that ffmpeg
+reads from the SPS and PPS and that the encoder options ask for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - streams
+   * - ``ts_tools``
+     - small
+     - 17 encoder streams: each tool alone, ``--ts-max-log2`` 2 to 5, and every
+       tool together with ``cu_transquant_bypass_flag``, in 4:2:0, 4:2:2 and
+       4:4:4 at 8, 10 and 12 bits, intra and with P and B slices, with
+       wavefronts and several slices in some
+   * - ``ts_tools_large``
+     - large
+     - one 10-bit 4:4:4 stream of 16 pictures with every tool, on four engines
+   * - ``ts_rewrite``
+     - small
+     - one-picture streams under the same SPS and PPS IDs, so that each PPS
+       turns the tools on or off while the previous picture is decoding
+   * - ``random_ts``, ``random_ts_inter``
+     - small
+     - 24 random streams each (seeds 7001 and 8001), intra-only and with P
+       and B slices, with the chroma format, bit depth and each tool drawn
+       from the stream seed beside the other options
+   * - ``test_eng_model``
+     - engine
+     - besides its other streams, 18 encoder streams (``ts_`` in
+       ``dv/unit/eng/unit.mk``) with each tool alone and all together, in the
+       three chroma formats at 8, 10 and 12 bits, intra and inter, with
+       wavefronts and several slices in some, transform skip up to 4x4,
+       8x8, 16x16 and 32x32, and bypassed CUs in some
+
+The random tests take ``+RANDOM_TS=1``, which sets the encoder's
+``random_ts_tools`` field. The encoder then draws the tools from the stream
+seed after its own draws, and the testbench draws nothing more, so the
+streams and checks of every other random test stay as they were.
+
+``rext_headers`` accepts each transform-skip flag of the SPS range
+extension alone in a unit without transform skip, which none of them
+changes, so that unit must decode with its unedited bins. It still rejects
+the four other tools of the SPS range extension with ``HDR_UNSUP`` and
+rejects ``log2_max_transform_skip_block_size_minus2`` of 4 with
+``HDR_PARAM``.
+
+The cover points of these tests are the covergroups of ``nel_ts_cover`` in
+``dv/tb/nel_ts_cov.sv`` and the cover properties of
+``dv/coverage/points/nel_eng_rec_cov.sv``. Both read the records at the
+ports: the testbench reads the record words that the block wrote, once the
+scoreboard has found them equal to the model's, and the cover properties
+watch the record stream of each engine. They cover every picture record
+field of the tools, transform skip at each block size per component, the
+transform-skip context in transform-skipped and bypassed blocks,
+``explicit_rdpcm_flag`` 0 and 1 with each direction in both kinds of block,
+and a sub-block in which implicit RDPCM turns sign hiding off where
+``signHidden`` would otherwise be 1. ``dv/tb/README.rst`` lists the bins.
+
 Coverage
 ========
 

@@ -100,8 +100,9 @@ module nel_tb;
   string set_name;
   nel_stream_cover stream_cover = new();
 
-  // Made on the first job whose picture record sets a transform-skip tool field
-  nel_ts_cov_pkg::nel_ts_cover ts_cover;
+  // Transform-skip cover points, made at the start so that a run without the tools reports its
+  // bins unhit
+  nel_ts_cov_pkg::nel_ts_cover ts_cover = new();
 
   // Engine counters and completion totals summed over the parts of a set
   longint unsigned set_busy, set_bins, set_pf_stall, set_fd_stall, set_rc_stall;
@@ -556,7 +557,6 @@ module nel_tb;
   function automatic void sample_ts(ref nel_job jobs[$]);
     foreach (jobs[i]) begin
       if (jobs[i].got_words.size() == 0) continue;
-      if (ts_cover == null) ts_cover = new();
       ts_cover.sample_job(jobs[i].got_words);
       jobs[i].got_words.delete();
     end
@@ -1187,7 +1187,7 @@ module nel_tb;
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
 
-    if (ts_cover != null)
+    if (ts_cover.pictures > 0)
       $display("test %s: transform-skip tools at the ports: %s", test_name, ts_cover.summary());
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) $fatal(1, "test %s failed", test_name);

@@ -674,15 +674,15 @@ module tb_eng_model;
 
   eng_read_stop_cover read_stop_cover;
 
-  // Transform-skip cover points, from the header section given to the engine and its CTU records
-  nel_ts_cov_pkg::nel_ts_cover ts_cover;
+  // Transform-skip cover points, from the header section given to the engine and its CTU records.
+  // The object is made at the start, so a run that meets no tool still reports its bins unhit.
+  nel_ts_cov_pkg::nel_ts_cover ts_cover = new();
 
   function automatic void sample_ts(eng_job job);
     logic [63:0] words[$];
     foreach (job.hdr_words[w]) words.push_back(job.hdr_words[w]);
     if (!nel_ts_cov_pkg::nel_ts_cover::wants(words)) return;
     foreach (job.got_words[w]) words.push_back(job.got_words[w]);
-    if (ts_cover == null) ts_cover = new();
     ts_cover.sample_job(words);
   endfunction
   int read_stop_placements;
@@ -1236,7 +1236,7 @@ module tb_eng_model;
       $display("startup: dispatch to first bin, pictures %s", startup_text(pic_startup, 0));
     end
     $display("startup: segment record to first bin, segments %s", startup_text(seg_startup, 0));
-    if (ts_cover != null) $display("transform-skip tools at the ports: %s", ts_cover.summary());
+    if (ts_cover.pictures > 0) $display("transform-skip tools at the ports: %s", ts_cover.summary());
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
