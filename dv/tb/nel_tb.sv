@@ -838,6 +838,7 @@ module nel_tb;
     end
     $display("test selfcheck: %0d jobs and %0d record words checked", board.compared_jobs,
              board.compared_words);
+    sample_ts(jobs);
   endtask
 
   // R5: 32 jobs queued while the ring is full of pictures in flight, without popping
