@@ -411,7 +411,7 @@ reads from the SPS and PPS and that the encoder options ask for.
      - streams
    * - ``ts_tools``
      - small
-     - 17 encoder streams: each tool alone, ``--ts-max-log2`` 2 to 5, and every
+     - 18 encoder streams: each tool alone, ``--ts-max-log2`` 2 to 5, and every
        tool together with ``cu_transquant_bypass_flag``, in 4:2:0, 4:2:2 and
        4:4:4 at 8, 10 and 12 bits, intra and with P and B slices, with
        wavefronts and several slices in some
@@ -429,7 +429,7 @@ reads from the SPS and PPS and that the encoder options ask for.
        from the stream seed beside the other options
    * - ``test_eng_model``
      - engine
-     - besides its other streams, 18 encoder streams (``ts_`` in
+     - besides its other streams, 19 encoder streams (``ts_`` in
        ``dv/unit/eng/unit.mk``) with each tool alone and all together, in the
        three chroma formats at 8, 10 and 12 bits, intra and inter, with
        wavefronts and several slices in some, transform skip up to 4x4,
