@@ -401,7 +401,9 @@ of these tools. ffmpeg decodes every tool, so ``dv/scripts/top_streams.py``
 requires ffmpeg with ``-err_detect explode`` to decode each stream without a
 message, the model's headers to match ffmpeg's ``trace_headers`` field by
 field, and the tool fields of every picture record to be those that ffmpeg
-reads from the SPS and PPS and that the encoder options ask for.
+reads from the SPS and PPS and that the encoder options ask for. Every
+stream of these sets codes ``cu_qp_delta``, because ffmpeg reports a slip in
+the slice data mostly as a ``CuQpDeltaVal`` out of range.
 
 .. list-table::
    :header-rows: 1

@@ -1388,7 +1388,7 @@ TS_TOOLS_CASES = (
     ("all_444_12", "--seed 316 --width 160 --height 96 --chroma 3 --bitdepth 12 --ts-max-log2 5 "
      "--inter --frames 3 --wpp --slices 2 --depth-intra 2 --depth-inter 2 " + TS_ALL),
     ("all_444_8_intra", "--seed 317 --width 128 --height 64 --chroma 3 --ts-max-log2 3 --frames 2 "
-     "--qp-delta " + TS_ALL),
+     + TS_ALL),
     ("max5_444_10_cu32", "--seed 318 --width 128 --height 64 --chroma 3 --bitdepth 10 --min-cb 5 "
      "--depth-intra 0 --depth-inter 0 --ts-max-log2 5 --ts-context --density 60 --inter --frames 2"),
 )
@@ -1472,6 +1472,10 @@ def check_ts_fields(path, records, jobs, wanted):
 
 def encode_checked(args, name, options):
     """One stream of the model's encoder, decoded by ffmpeg and with its headers traced."""
+    # Code cu_qp_delta in every stream, because ffmpeg reports a slip in the slice data mostly as a
+    # CuQpDeltaVal out of range
+    if "--qp-delta" not in options.split():
+        options += " --qp-delta"
     path = os.path.join(args.out, name + ".hevc")
     log("encoding %s: %s" % (name, options))
     subprocess.run([args.model, "encode"] + options.split() + ["-o", path], check=True,

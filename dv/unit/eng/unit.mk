@@ -103,28 +103,29 @@ ENG_MODEL_RANDOM := \
   c444cu64wpp~71~--chroma,3,--ctb,64,--min-cb,6,--min-tb,2,--max-tb,5,--depth-intra,4,--depth-inter,4,--width,256,--height,192,--wpp,--inter,--frames,2
 
 # Transform-skip range-extension tools, each alone and all together, in the three chroma formats
-# at 8, 10 and 12 bits, intra and inter, with transform skip up to 4x4, 8x8, 16x16 and 32x32
-ENG_TS_ALL := --ts-rotation,--ts-context,--implicit-rdpcm,--explicit-rdpcm,--intra-smoothing-off
+# at 8, 10 and 12 bits, intra and inter, with transform skip up to 4x4, 8x8, 16x16 and 32x32. Every
+# stream codes cu_qp_delta, which a slip in the slice data soon puts out of range.
+ENG_TS_ALL := --qp-delta,--ts-rotation,--ts-context,--implicit-rdpcm,--explicit-rdpcm,--intra-smoothing-off
 ENG_MODEL_RANDOM += \
-  ts_rot420~401~--width,128,--height,64,--tskip,--ts-rotation,--density,40 \
-  ts_smooth422b10~402~--width,128,--height,64,--chroma,2,--bitdepth,10,--tskip,--intra-smoothing-off \
-  ts_ctx444b12~403~--width,128,--height,64,--chroma,3,--bitdepth,12,--ts-context,--ts-max-log2,5,--bypass,--depth-intra,2,--density,50 \
-  ts_ctx420inter~404~--width,128,--height,64,--ctb,16,--ts-context,--ts-max-log2,3,--bypass,--inter,--frames,3,--depth-inter,2 \
-  ts_impl420~405~--width,128,--height,64,--ctb,16,--implicit-rdpcm,--ts-max-log2,3,--depth-intra,2,--density,60 \
-  ts_impl422b12~406~--width,128,--height,64,--chroma,2,--bitdepth,12,--implicit-rdpcm,--ts-max-log2,4,--depth-intra,2,--density,60 \
-  ts_impl444~407~--width,128,--height,64,--chroma,3,--implicit-rdpcm,--ts-max-log2,5,--depth-intra,3,--density,60 \
-  ts_expl420inter~408~--width,128,--height,64,--explicit-rdpcm,--tskip,--inter,--frames,3,--density,50 \
-  ts_expl444byp~409~--width,128,--height,64,--chroma,3,--bitdepth,10,--explicit-rdpcm,--ts-max-log2,4,--bypass,--inter,--frames,3,--depth-inter,2 \
-  ts_max2b10~410~--width,128,--height,64,--bitdepth,10,--ts-max-log2,2 \
-  ts_max3c422wpp~411~--width,160,--height,96,--chroma,2,--ts-max-log2,3,--wpp,--slices,2 \
-  ts_max4c444s3~412~--width,160,--height,96,--ctb,16,--chroma,3,--bitdepth,10,--ts-max-log2,4,--slices,3,--inter,--frames,2 \
-  ts_max5b12~413~--width,128,--height,128,--ctb,64,--bitdepth,12,--ts-max-log2,5,--depth-intra,3 \
+  ts_rot420~401~--width,128,--height,64,--tskip,--ts-rotation,--density,40,--qp-delta \
+  ts_smooth422b10~402~--width,128,--height,64,--chroma,2,--bitdepth,10,--tskip,--intra-smoothing-off,--qp-delta \
+  ts_ctx444b12~403~--width,128,--height,64,--chroma,3,--bitdepth,12,--ts-context,--ts-max-log2,5,--bypass,--depth-intra,2,--density,50,--qp-delta \
+  ts_ctx420inter~404~--width,128,--height,64,--ctb,16,--ts-context,--ts-max-log2,3,--bypass,--inter,--frames,3,--depth-inter,2,--qp-delta \
+  ts_impl420~405~--width,128,--height,64,--ctb,16,--implicit-rdpcm,--ts-max-log2,3,--depth-intra,2,--density,60,--qp-delta \
+  ts_impl422b12~406~--width,128,--height,64,--chroma,2,--bitdepth,12,--implicit-rdpcm,--ts-max-log2,4,--depth-intra,2,--density,60,--qp-delta \
+  ts_impl444~407~--width,128,--height,64,--chroma,3,--implicit-rdpcm,--ts-max-log2,5,--depth-intra,3,--density,60,--qp-delta \
+  ts_expl420inter~408~--width,128,--height,64,--explicit-rdpcm,--tskip,--inter,--frames,3,--density,50,--qp-delta \
+  ts_expl444byp~409~--width,128,--height,64,--chroma,3,--bitdepth,10,--explicit-rdpcm,--ts-max-log2,4,--bypass,--inter,--frames,3,--depth-inter,2,--qp-delta \
+  ts_max2b10~410~--width,128,--height,64,--bitdepth,10,--ts-max-log2,2,--qp-delta \
+  ts_max3c422wpp~411~--width,160,--height,96,--chroma,2,--ts-max-log2,3,--wpp,--slices,2,--qp-delta \
+  ts_max4c444s3~412~--width,160,--height,96,--ctb,16,--chroma,3,--bitdepth,10,--ts-max-log2,4,--slices,3,--inter,--frames,2,--qp-delta \
+  ts_max5b12~413~--width,128,--height,128,--ctb,64,--bitdepth,12,--ts-max-log2,5,--depth-intra,3,--qp-delta \
   ts_all420wpp~414~--width,160,--height,96,--ts-max-log2,5,--bypass,--inter,--frames,3,--wpp,$(ENG_TS_ALL) \
   ts_all422b10s3~415~--width,160,--height,96,--ctb,16,--chroma,2,--bitdepth,10,--ts-max-log2,4,--bypass,--inter,--frames,3,--slices,3,$(ENG_TS_ALL) \
   ts_all444b12wpp~416~--width,160,--height,96,--chroma,3,--bitdepth,12,--ts-max-log2,5,--bypass,--inter,--frames,3,--wpp,--slices,2,--depth-intra,2,--depth-inter,2,$(ENG_TS_ALL) \
-  ts_all444intra~417~--width,128,--height,64,--chroma,3,--ts-max-log2,3,--bypass,--frames,2,--qp-delta,$(ENG_TS_ALL) \
+  ts_all444intra~417~--width,128,--height,64,--chroma,3,--ts-max-log2,3,--bypass,--frames,2,$(ENG_TS_ALL) \
   ts_all420max2~418~--width,128,--height,64,--ctb,16,--ts-max-log2,2,--bypass,--inter,--frames,2,--slices,2,$(ENG_TS_ALL) \
-  ts_max5c444cu32~419~--width,128,--height,64,--chroma,3,--bitdepth,10,--min-cb,5,--depth-intra,0,--depth-inter,0,--ts-max-log2,5,--ts-context,--density,60,--inter,--frames,2
+  ts_max5c444cu32~419~--width,128,--height,64,--chroma,3,--bitdepth,10,--min-cb,5,--depth-intra,0,--depth-inter,0,--ts-max-log2,5,--ts-context,--density,60,--inter,--frames,2,--qp-delta
 
 # Damaged encoder streams: name, encoder seed, encoder options, error that the model must give.
 # In the _noend streams the first segment has more than 16 entry points and no end flag on its
