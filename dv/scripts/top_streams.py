@@ -1389,8 +1389,8 @@ TS_TOOLS_CASES = (
      "--inter --frames 3 --wpp --slices 2 --depth-intra 2 --depth-inter 2 " + TS_ALL),
     ("all_444_8_intra", "--seed 317 --width 128 --height 64 --chroma 3 --ts-max-log2 3 --frames 2 "
      + TS_ALL),
-    ("max5_444_10_cu32", "--seed 318 --width 128 --height 64 --chroma 3 --bitdepth 10 --min-cb 5 "
-     "--depth-intra 0 --depth-inter 0 --ts-max-log2 5 --ts-context --density 60 --inter --frames 2"),
+    ("max5_444_10_cu32", "--seed 318 --width 256 --height 128 --chroma 3 --bitdepth 10 --min-cb 5 "
+     "--depth-intra 0 --depth-inter 0 --ts-max-log2 5 --ts-context --density 80 --inter --frames 3"),
 )
 
 # One stream with every tool on the large build, 16 pictures so that every engine decodes some

@@ -125,7 +125,7 @@ ENG_MODEL_RANDOM += \
   ts_all444b12wpp~416~--width,160,--height,96,--chroma,3,--bitdepth,12,--ts-max-log2,5,--bypass,--inter,--frames,3,--wpp,--slices,2,--depth-intra,2,--depth-inter,2,$(ENG_TS_ALL) \
   ts_all444intra~417~--width,128,--height,64,--chroma,3,--ts-max-log2,3,--bypass,--frames,2,$(ENG_TS_ALL) \
   ts_all420max2~418~--width,128,--height,64,--ctb,16,--ts-max-log2,2,--bypass,--inter,--frames,2,--slices,2,$(ENG_TS_ALL) \
-  ts_max5c444cu32~419~--width,128,--height,64,--chroma,3,--bitdepth,10,--min-cb,5,--depth-intra,0,--depth-inter,0,--ts-max-log2,5,--ts-context,--density,60,--inter,--frames,2,--qp-delta
+  ts_max5c444cu32~419~--width,256,--height,128,--chroma,3,--bitdepth,10,--min-cb,5,--depth-intra,0,--depth-inter,0,--ts-max-log2,5,--ts-context,--density,80,--inter,--frames,3,--qp-delta
 
 # Damaged encoder streams: name, encoder seed, encoder options, error that the model must give.
 # In the _noend streams the first segment has more than 16 entry points and no end flag on its
