@@ -205,6 +205,10 @@ The model decodes the 4:2:2 and 4:4:4 streams of the ``natural``,
 is its own. As a check on the model, ``make_streams.py`` also reads
 ``chroma_format_idc`` and both bit depths from the SPS that each job's
 first slice refers to, and stops when a picture record gives other values.
+For the ``ts_tools``, ``ts_resend`` and ``ts_midpic`` sets it also stops
+when the transform-skip fields of a picture record differ from the values
+that the crafted SPS and PPS in force at the job's first slice set, or
+when a job has no picture record.
 
 .. list-table::
    :header-rows: 1
@@ -227,8 +231,10 @@ first slice refers to, and stops when a picture record gives other values.
        their ranges, list modification of both lists, tile rows alone
    * - ``errors``
      - every range check of `Header checks` in the interface specification
-       that the cases reach, units cut inside a header, and a unit of
-       another layer
+       that the cases reach, units cut inside a header, a unit of another
+       layer, and a derived short-term set of 16 pictures (past any DPB,
+       but within the 16 derived pictures the header path takes) with sets
+       predicted from it in the SPS and in a slice header
    * - ``damaged``, ``reset``, ``size_large``, ``size_small``
      - missing and cut units, a reset in the middle of a job, and picture
        sizes one CTB over and at the limits of both builds
@@ -243,15 +249,43 @@ first slice refers to, and stops when a picture record gives other values.
    * - ``rext_errors``
      - each rejection of the format range extensions (monochrome, separate
        colour planes, bit depths of 13 and 17, a PCM bit depth above the
-       bit depth, each flag of the SPS range extension, the SCC extensions,
-       each tool of the PPS range extension, ``init_qp_minus26`` of -51, a
+       bit depth, each refused flag of the SPS range extension alone and
+       beside the five transform-skip flags, the SCC extensions, each
+       refused tool of the PPS range extension, one of them beside a
+       transform skip size, ``log2_max_transform_skip_block_size_minus2``
+       of 4 and 31 (``HDR_PARAM``), ``init_qp_minus26`` of -51, a
        ``SliceQpY`` of -25 at 12 bits), each followed by the same access
        unit unchanged
+   * - ``ts_tools``
+     - the transform-skip tools written into libx265 4:2:2 and 4:4:4
+       headers: each SPS flag alone, each
+       ``log2_max_transform_skip_block_size_minus2`` from 0 to 3, every
+       tool together in 4:2:0, 4:2:2 and 4:4:4, a PPS range extension with
+       ``transform_skip_enabled_flag`` 0, transform skip without a PPS
+       range extension, SPS and PPS redefined at each IDR access unit, and
+       the PPS alone redefined from one picture to the next; the model's
+       parse of this set is also compared with ffmpeg's
+       ``trace_headers``
+   * - ``ts_resend``, ``ts_midpic``
+     - the PPS of the next picture sent after the last slice segment of
+       the earlier one in the same job, redefining the transform skip size
+       or dropping the range extension, and (``ts_midpic``) sent between
+       the two slice segments of the earlier picture
+       (``make test_hdr_resend``)
 
-The ``crafted``, ``syntax`` and ``rext`` sets run a second time, and
-``errors`` a third, with the window withholding its bytes in 60% (30% for
-``errors``) of cycles, so that the parser also waits for bytes inside its
-elements.
+The ``crafted``, ``syntax``, ``rext``, ``ts_tools`` and ``ts_resend``
+sets run a second time, and ``errors`` a third, with the window
+withholding its bytes in 60% (30% for ``errors``) of cycles, so that the
+parser also waits for bytes inside its elements.
+
+``make test_hdr_resend`` fails today because the reference model reads
+the picture's PPS from freed memory once the same PPS id is parsed again
+in the job. Its picture records of ``ts_resend`` carry a wrong PPS id and
+SPS id, and for ``ts_midpic`` it writes no picture record, so the set
+cannot be written and counts as failed. The target is listed in
+``dv/known_failures.txt``. The interface specification does not say how
+a slice segment that follows such a PPS is parsed. The design parses it
+with the picture's copy of the PPS.
 
 4:2:2 and 4:4:4 header tests
 ============================
@@ -507,6 +541,12 @@ ffmpeg reports few slips in the slice data by itself. It reports a
 ``CuQpDeltaVal`` out of range, which a slip soon produces, so the
 transform-skip streams all code ``cu_qp_delta``. The flipped-flag cases show
 that the decoder reads each tool flag, which the round trip cannot show.
+``make test_model_mutants`` plants 11 wrong transform-skip rules, one at a
+time, in copies of the model and requires ffmpeg to report at least one of
+the 90 fixed streams that each copy encodes. All 11 are found, the weakest
+(``explicit_rdpcm_dir_flag`` coded after every ``explicit_rdpcm_flag``) in one
+stream only, so a rule that the walker applies to few blocks can pass
+unseen.
 
 Coverage
 ========
@@ -525,7 +565,7 @@ Verilator's ``--skip-identical`` rebuilds it only when a source has changed.
 Tests that share a build wait on its lock. The script runs the testbench
 with ``+verilator+seed+N`` and writes one data file per run. An ``%Error``
 line fails the run, as in the simulator, and so does a run longer than
-``COV_RUN_LIMIT`` seconds (600). Tests that share a build folder run in
+``COV_RUN_LIMIT`` seconds of wall-clock time (600). Tests that share a build folder run in
 order within their group, the two top-level builds are made first, and the
 groups run in parallel (``COV_JOBS``, by default the number of cores).
 The four residual unit tests keep their runs in folders of their own, so
@@ -644,13 +684,85 @@ Mutants
 of the tree and runs the row's test, which must fail. The rows are
 deliberate test bugs drawn by ``dv/mutants/draw.py`` with ``shuf`` from a
 fixed random source, half in control logic, each with an operator from a
-fixed list, and they are never applied to the product. A row leaves the
-table only when it no longer builds or its line is gone, and a later draw
-only adds rows. The first 30 rows were drawn across the units. Six more
-were drawn with ``--add 6 --since v1.0`` on the lines of the coding tree,
-intra syntax and SPS parser that changed for 4:2:2 and 4:4:4. Two rows are
-waived in ``dv/mutants/waivers.tsv``, each with the reason it cannot change
-any output.
+fixed list, and they are never applied to the product. The first 30 rows
+were drawn across the units. M31 and M32 were drawn later in the places of
+M13 and M24, and six more were drawn with ``--add 6 --since v1.0`` on the
+lines of the coding tree, intra syntax and SPS parser that changed for
+4:2:2 and 4:4:4. The table holds 38 rows.
+
+Before the test, the run lints the faulty module in Verilator. A fault that
+does not build counts as not built and fails the run, because a test that
+fails to build kills nothing. A row whose drawn text is no longer found
+counts as gone and fails the run too.
+
+A row stays in the table for as long as the logic it was drawn on is in the
+design. When an edit moves the drawn line, the run finds the drawn text at
+the nearest line that holds it. When an edit rewrites the line or moves it
+to another file, the row follows it with the same operator and test. The
+table was edited in these ways since it was drawn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - edit of the table
+     - reason
+   * - M02
+     - drawn text rewritten, with the same operator on the same term
+     - the tile-width terms of the CTU walk were widened by one bit
+   * - M12, M27
+     - moved from ``nel_ctu.v`` to ``nel_ctu_ctl.v``
+     - the coding-tree phase control moved into ``nel_ctu_ctl``
+   * - M19
+     - moved from ``nel_ctu_cand.v`` to ``nel_ctu_cand_qt.v``
+     - the quadtree candidates were split out of ``nel_ctu_cand``
+   * - M07, M10, M23, M31
+     - line numbers only
+     - lines were added above them for 4:2:2 and 4:4:4
+   * - M13
+     - dropped, now restored on the line that does its job
+     - the bound of ``num_positive_pics`` changed from 16 to 15, each less
+       ``num_negative_pics``
+   * - M24
+     - dropped, now restored on the line that does its job
+     - the bypass decoder was split into the pattern walk, suffix and
+       level modules
+
+M13 and M24 were killed by their tests before they were dropped. They came
+back because a dropped row hides its fault from every later run while its
+logic is still in the design. Each has its own id, operator and test again.
+M13 is the greater-than to greater-or-equal fault on the bound of
+``num_positive_pics`` in ``nel_hdr_rps``. M24 clears the flag that marks
+the end of the second code of a pair, which ``t_be`` held in
+``nel_res_byp`` and ``node_second_end`` holds in ``nel_res_byp_walk``.
+M31 and M32 stay in the table as well.
+
+Waivers
+-------
+
+``dv/mutants/waivers.tsv`` may name at most two rows of the table, each
+with the reason it cannot change any output, and it names none in this
+revision. A waived row is applied and run like every other row. If it
+survives, it counts as waived and the run prints its reason. If it is
+killed or proved, it counts as such, and the run notes that its waiver is no
+longer needed. The run fails when the file names more than two rows or a
+row that is not in the table.
+
+M16 and M17 were waived as equivalent until this revision. M16 clears
+``cand_self`` in the negative walk of a predicted short-term set, so the
+entry of the reference picture itself reads entry ``ref_total`` of the
+reference deltas, taken in four bits, instead of a zero delta. From a
+reference set of at most 15 pictures that entry is the zero padding. The
+interface specification takes up to 16 derived pictures, however, and from
+a derived set of 16 pictures the index wraps to entry 0. A case of the
+``errors`` set of ``make test_hdr`` derives a set of 16 pictures and
+predicts from it in the SPS and in a slice header, and it kills M16. M17
+sets the sign of a band offset of zero magnitude in ``nel_ctu_sao``. The
+offset is zero with either sign, and the equivalence check now proves it,
+as the next section describes.
+
+Equivalent rows
+---------------
 
 A row whose fault cannot change any output is listed in
 ``dv/mutants/equivalent.tsv`` with the module that holds it. For such a row
@@ -660,9 +772,13 @@ module of the tree. The row counts as proved only when the proof passes,
 and a proof that fails or cannot run fails the run, as a survivor does.
 
 By default the proof is made with eqy, which reads both modules with Yosys
-and read_slang. Before matching, memories are mapped to registers and every
-name other than a port or a register output is hidden, so the two modules
-are compared at their ports and registers.
+and read_slang, and takes their submodules from the ``rtl`` folders of
+their own trees (``nel_ctu_byp`` for M17). Before matching, memories are
+mapped to registers and every name other than a port or a register output
+is hidden, so the two modules are compared at their ports and registers.
+The proof of M17 takes about a minute. With ``offset_neg = k >= 1`` in
+place of the fault, the same check fails on three bits of
+``rec_comp_words``.
 
 Where the modules agree only in the states that the module reaches, the row
 also names a bound checker whose assertions describe those states, and the
@@ -676,11 +792,9 @@ for every input that the assumptions allow. Because the assertions hold in
 every cycle after the first reset cycle, two copies that start from the
 same state stay in the same state. The check fails when the assumptions
 allow no state at all, and a check longer than ``MUTANT_PROOF_LIMIT``
-seconds (900) fails too. ``MUTANT_IDS`` limits a run to the rows it names
-(for example ``MUTANT_IDS="M32 M33" make mutants``) while you work on them.
+seconds (900) fails too.
 
-Of the 34 rows that are not waived, 32 are killed by their tests and two
-are proved equivalent. M32 adds a fifth pass to the loop in
+M32 adds a fifth pass to the loop in
 ``nel_res_byp_suffix`` that picks the raise rows of the four codes, and
 that pass writes an element that does not exist. It passes
 ``make test_res`` and eqy proves it equivalent.
@@ -709,3 +823,21 @@ and ``make test_ctu_errors``. With ``MUTANT_IDS="M32 M33"``,
 ``make mutants`` takes about five minutes, most of it in the two tests. The
 invariant proof of M33 takes about a second and its SAT check 30 to 40
 seconds.
+
+Running the table
+-----------------
+
+``make mutants`` runs every row of the table, and ``make ci`` runs it with
+the tests of ``MUTANT_TESTS``. A row whose test is not in that list counts
+as not run and fails the run. ``MUTANT_IDS`` limits a run to the rows it
+names (for example ``MUTANT_IDS="M32 M33" make mutants``) while you work on
+them, and an id that is not in the table fails the run. The last line gives
+the rows killed, proved equivalent, waived, survived, not proved, gone, not
+built and not run, and the number of rows selected and in the table. The run
+passes only when every selected row is killed, proved or waived.
+
+The whole table of 38 rows has not been run in this revision. A run of the
+four rows that changed (``MUTANT_IDS="M13 M24 M16 M17"``) killed M13 and M16
+with ``make test_hdr`` and M24 with ``make test_res``, and proved M17
+equivalent, with no row waived. A run of M32 and M33, made after the
+equivalence check began to read submodules, proved both again.
