@@ -162,7 +162,8 @@ RANDOM_CASES := \
   seed246~--seed,246,--width,256,--height,64,--ctb,64,--min-cb,6,--min-tb,4,--max-tb,4,--depth-intra,2,--depth-inter,2,--tiles,4,1,--nonuniform,--slices,2,--dep-slices,--pcm,--pcm-sizes,5,5,--pcm-bits,4,9,--tskip,--scaling,--no-sao,--escapes,--epb-start,--density,37,--qp,13,--bitdepth,10,--frames,2,--inter \
   seed648~--seed,648,--width,104,--height,16,--ctb,16,--min-cb,3,--min-tb,2,--max-tb,2,--depth-intra,2,--depth-inter,0,--tiles,1,1,--nonuniform,--slices,6,--pcm,--pcm-sizes,4,4,--pcm-bits,7,3,--tskip,--scaling,--escapes,--zero-words,--epb-start,--density,86,--qp,29,--bitdepth,8,--frames,3,--inter \
   wrap7~--seed,7,--width,128,--height,64,--ctb,16,--slices,3,--escapes,--density,70,--qp,8,--frames,2,--wrap-level,1 \
-  rext444_depth4~--seed,2,--width,192,--height,128,--ctb,64,--min-cb,6,--min-tb,2,--max-tb,3,--depth-intra,4,--density,80,--qp,30,--chroma,3,--bitdepth,12,--qp-delta,--frames,2
+  rext444_depth4~--seed,2,--width,192,--height,128,--ctb,64,--min-cb,6,--min-tb,2,--max-tb,3,--depth-intra,4,--density,80,--qp,30,--chroma,3,--bitdepth,12,--qp-delta,--frames,2 \
+  ts13103~--seed,13103,--width,16,--height,56,--ctb,16,--min-cb,3,--min-tb,2,--max-tb,4,--depth-intra,0,--depth-inter,1,--tiles,1,1,--nonuniform,--slices,4,--pcm-sizes,3,4,--pcm-bits,6,1,--tskip,--qp-delta,--no-sao,--amp,--zero-words,--density,9,--qp,34,--bitdepth,10,--frames,2,--inter,--chroma,3,--random-ts-tools
 
 $(TB_STREAMS)/random_cases.txt: $(NELMODEL) $(TB_DIR)/tb.mk
 	@mkdir -p $(TB_STREAMS)/random_cases
@@ -251,6 +252,15 @@ TOP_TABLE += \
   random_ts_inter:small:random:-:+RANDOM_COUNT=$(RANDOM_STREAMS);+RANDOM_SEED=8001;+RANDOM_INTER=1;+RANDOM_FORMAT=1;+RANDOM_TS=1
 TOP_TESTS += $(TS_TESTS)
 TOP_STREAM_TESTS += random_ts random_ts_inter
+
+# A 4:4:4 stream of the random tool draws (seed 13103) with a bit flipped in the last byte of the
+# third slice segment of its second picture, which moves rbsp_stop_one_bit within that byte and
+# leaves every bin as it was. The model decodes it without error and the design reports EARLY_END,
+# so it fails today (a known issue in the README)
+TOP_TABLE += \
+  random_ts_damaged_end:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/ts13103.bin;+RANDOM_COUNT=1;+RANDOM_SEED=13103;+RANDOM_INTER=1;+RANDOM_DAMAGE=100
+TOP_TESTS += random_ts_damaged_end
+TOP_STREAM_TESTS += random_ts_damaged_end
 
 # Run one test in the simulator: name
 top_run = mkdir -p $(TB_LOGS) && \
