@@ -471,10 +471,11 @@ the slice data mostly as a ``CuQpDeltaVal`` out of range.
        wavefronts and several slices in some, transform skip up to 4x4,
        8x8, 16x16 and 32x32, and bypassed CUs in some
 
-``random_ts_damaged_end`` replays one stream of the tool draws with a bit
-flipped in its last slice data byte, which a longer run of the random test
-with damaged slice data found. It fails today, and ``dv/tb/README.rst``
-gives the reason under Known issues.
+``random_ts_damaged_end`` and ``random_ts_damaged_pcm`` replay two streams
+of a longer run of the random test with damaged slice data, one with a bit
+flipped in its last slice data byte and one with a bit flipped before the
+samples of a PCM CU. Both fail today, and ``dv/tb/README.rst`` gives the
+reasons under Known issues.
 
 The random tests take ``+RANDOM_TS=1``, which sets the encoder's
 ``random_ts_tools`` field. The encoder then draws the tools from the stream

@@ -163,6 +163,7 @@ RANDOM_CASES := \
   seed648~--seed,648,--width,104,--height,16,--ctb,16,--min-cb,3,--min-tb,2,--max-tb,2,--depth-intra,2,--depth-inter,0,--tiles,1,1,--nonuniform,--slices,6,--pcm,--pcm-sizes,4,4,--pcm-bits,7,3,--tskip,--scaling,--escapes,--zero-words,--epb-start,--density,86,--qp,29,--bitdepth,8,--frames,3,--inter \
   wrap7~--seed,7,--width,128,--height,64,--ctb,16,--slices,3,--escapes,--density,70,--qp,8,--frames,2,--wrap-level,1 \
   rext444_depth4~--seed,2,--width,192,--height,128,--ctb,64,--min-cb,6,--min-tb,2,--max-tb,3,--depth-intra,4,--density,80,--qp,30,--chroma,3,--bitdepth,12,--qp-delta,--frames,2 \
+  ts14603~--seed,14603,--width,192,--height,48,--ctb,16,--min-cb,4,--min-tb,2,--max-tb,2,--depth-intra,0,--depth-inter,1,--tiles,2,1,--nonuniform,--slices,3,--dep-slices,--pcm,--pcm-sizes,4,4,--pcm-bits,11,12,--tskip,--qp-delta,--zero-words,--density,3,--qp,34,--bitdepth,12,--frames,2,--inter,--chroma,1,--random-ts-tools \
   ts13103~--seed,13103,--width,16,--height,56,--ctb,16,--min-cb,3,--min-tb,2,--max-tb,4,--depth-intra,0,--depth-inter,1,--tiles,1,1,--nonuniform,--slices,4,--pcm-sizes,3,4,--pcm-bits,6,1,--tskip,--qp-delta,--no-sao,--amp,--zero-words,--density,9,--qp,34,--bitdepth,10,--frames,2,--inter,--chroma,3,--random-ts-tools
 
 $(TB_STREAMS)/random_cases.txt: $(NELMODEL) $(TB_DIR)/tb.mk
@@ -259,8 +260,14 @@ TOP_STREAM_TESTS += random_ts random_ts_inter
 # so it fails today (a known issue in the README)
 TOP_TABLE += \
   random_ts_damaged_end:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/ts13103.bin;+RANDOM_COUNT=1;+RANDOM_SEED=13103;+RANDOM_INTER=1;+RANDOM_DAMAGE=100
-TOP_TESTS += random_ts_damaged_end
-TOP_STREAM_TESTS += random_ts_damaged_end
+
+# A 12-bit 4:2:0 stream of the random draws (seed 14603, no tool drawn, PCM) with a bit flipped in
+# the first slice segment of its first picture, which the design ends with PCM_ALIGN and the model
+# decodes on to END_MISSING; it fails today (a known issue in the README)
+TOP_TABLE += \
+  random_ts_damaged_pcm:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/ts14603.bin;+RANDOM_COUNT=1;+RANDOM_SEED=14603;+RANDOM_INTER=1;+RANDOM_DAMAGE=100
+TOP_TESTS += random_ts_damaged_end random_ts_damaged_pcm
+TOP_STREAM_TESTS += random_ts_damaged_end random_ts_damaged_pcm
 
 # Run one test in the simulator: name
 top_run = mkdir -p $(TB_LOGS) && \
