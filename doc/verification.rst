@@ -473,8 +473,8 @@ the slice data mostly as a ``CuQpDeltaVal`` out of range.
 
 ``random_ts_damaged_end`` and ``random_ts_damaged_pcm`` replay two streams
 of a longer run of the random test with damaged slice data, one with a bit
-flipped in its last slice data byte and one with a bit flipped before the
-samples of a PCM CU. Both fail today, and ``dv/tb/README.rst`` gives the
+flipped in its last slice data byte and one whose flipped bit the design
+reports at a PCM CU. Both fail today, and ``dv/tb/README.rst`` gives the
 reasons under Known issues.
 
 The random tests take ``+RANDOM_TS=1``, which sets the encoder's
