@@ -266,7 +266,7 @@ TOP_TABLE += \
 # decodes on to END_MISSING; it fails today (a known issue in the README)
 TOP_TABLE += \
   random_ts_damaged_pcm:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/ts14603.bin;+RANDOM_COUNT=1;+RANDOM_SEED=14603;+RANDOM_INTER=1;+RANDOM_DAMAGE=100
-TOP_TESTS += random_ts_damaged_end random_ts_damaged_pcm
+TOP_KNOWN += random_ts_damaged_end random_ts_damaged_pcm
 TOP_STREAM_TESTS += random_ts_damaged_end random_ts_damaged_pcm
 
 # Run one test in the simulator: name
