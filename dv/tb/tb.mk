@@ -1,7 +1,7 @@
 # Top-level testbench targets
 
 TB_DIR      := dv/tb
-TB_SOURCES  := $(TB_DIR)/nel_axi_if.sv $(TB_DIR)/nel_record_pkg.sv $(TB_DIR)/nel_tb_pkg.sv $(TB_DIR)/nel_stream_cov.sv \
+TB_SOURCES  := $(TB_DIR)/nel_axi_if.sv $(TB_DIR)/nel_record_pkg.sv $(TB_DIR)/nel_ts_cov.sv $(TB_DIR)/nel_tb_pkg.sv $(TB_DIR)/nel_stream_cov.sv \
                $(TB_DIR)/nel_startup_mon.sv $(TB_DIR)/nel_tb.sv
 TB_CHECKERS  = $(sort $(wildcard dv/checkers/*.sv))
 TB_BUILD    := $(BUILD)/tb
@@ -162,7 +162,9 @@ RANDOM_CASES := \
   seed246~--seed,246,--width,256,--height,64,--ctb,64,--min-cb,6,--min-tb,4,--max-tb,4,--depth-intra,2,--depth-inter,2,--tiles,4,1,--nonuniform,--slices,2,--dep-slices,--pcm,--pcm-sizes,5,5,--pcm-bits,4,9,--tskip,--scaling,--no-sao,--escapes,--epb-start,--density,37,--qp,13,--bitdepth,10,--frames,2,--inter \
   seed648~--seed,648,--width,104,--height,16,--ctb,16,--min-cb,3,--min-tb,2,--max-tb,2,--depth-intra,2,--depth-inter,0,--tiles,1,1,--nonuniform,--slices,6,--pcm,--pcm-sizes,4,4,--pcm-bits,7,3,--tskip,--scaling,--escapes,--zero-words,--epb-start,--density,86,--qp,29,--bitdepth,8,--frames,3,--inter \
   wrap7~--seed,7,--width,128,--height,64,--ctb,16,--slices,3,--escapes,--density,70,--qp,8,--frames,2,--wrap-level,1 \
-  rext444_depth4~--seed,2,--width,192,--height,128,--ctb,64,--min-cb,6,--min-tb,2,--max-tb,3,--depth-intra,4,--density,80,--qp,30,--chroma,3,--bitdepth,12,--qp-delta,--frames,2
+  rext444_depth4~--seed,2,--width,192,--height,128,--ctb,64,--min-cb,6,--min-tb,2,--max-tb,3,--depth-intra,4,--density,80,--qp,30,--chroma,3,--bitdepth,12,--qp-delta,--frames,2 \
+  ts14603~--seed,14603,--width,192,--height,48,--ctb,16,--min-cb,4,--min-tb,2,--max-tb,2,--depth-intra,0,--depth-inter,1,--tiles,2,1,--nonuniform,--slices,3,--dep-slices,--pcm,--pcm-sizes,4,4,--pcm-bits,11,12,--tskip,--qp-delta,--zero-words,--density,3,--qp,34,--bitdepth,12,--frames,2,--inter,--chroma,1,--random-ts-tools \
+  ts13103~--seed,13103,--width,16,--height,56,--ctb,16,--min-cb,3,--min-tb,2,--max-tb,4,--depth-intra,0,--depth-inter,1,--tiles,1,1,--nonuniform,--slices,4,--pcm-sizes,3,4,--pcm-bits,6,1,--tskip,--qp-delta,--no-sao,--amp,--zero-words,--density,9,--qp,34,--bitdepth,10,--frames,2,--inter,--chroma,3,--random-ts-tools
 
 $(TB_STREAMS)/random_cases.txt: $(NELMODEL) $(TB_DIR)/tb.mk
 	@mkdir -p $(TB_STREAMS)/random_cases
@@ -237,6 +239,35 @@ TOP_TABLE += \
   random_rext_depth4:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/rext444_depth4.bin;+RANDOM_COUNT=1;+RANDOM_SEED=2
 TOP_TESTS += $(REXT_TESTS)
 TOP_STREAM_TESTS += random_rext random_rext_inter random_rext_depth4
+
+# Transform-skip range-extension tools: encoder streams with each tool alone and all together in
+# every chroma format, one stream with every tool on the large build, a PPS that turns the tools
+# on and off while the previous picture is decoding, and random streams that draw the tools
+# beside the other options
+TS_TESTS := ts_tools ts_tools_large ts_rewrite random_ts random_ts_inter
+TOP_TABLE += \
+  ts_tools:small:natural:ts_tools:+SET=ts_tools \
+  ts_tools_large:large:natural:ts_tools_large:+SET=ts_tools_large \
+  ts_rewrite:small:rewrite:ts_rewrite:+REWRITE_ALL \
+  random_ts:small:random:-:+RANDOM_COUNT=$(RANDOM_STREAMS);+RANDOM_SEED=7001;+RANDOM_FORMAT=1;+RANDOM_TS=1 \
+  random_ts_inter:small:random:-:+RANDOM_COUNT=$(RANDOM_STREAMS);+RANDOM_SEED=8001;+RANDOM_INTER=1;+RANDOM_FORMAT=1;+RANDOM_TS=1
+TOP_TESTS += $(TS_TESTS)
+TOP_STREAM_TESTS += random_ts random_ts_inter
+
+# A 4:4:4 stream of the random tool draws (seed 13103) with a bit flipped in the last byte of the
+# third slice segment of its second picture, which moves rbsp_stop_one_bit within that byte and
+# leaves every bin as it was. The model decodes it without error and the design reports EARLY_END,
+# so it fails today (a known issue in the README)
+TOP_TABLE += \
+  random_ts_damaged_end:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/ts13103.bin;+RANDOM_COUNT=1;+RANDOM_SEED=13103;+RANDOM_INTER=1;+RANDOM_DAMAGE=100
+
+# A 12-bit 4:2:0 stream of the random draws (seed 14603, no tool drawn, PCM) with a bit flipped in
+# the first slice segment of its first picture, which the design ends with PCM_ALIGN and the model
+# decodes on to END_MISSING; it fails today (a known issue in the README)
+TOP_TABLE += \
+  random_ts_damaged_pcm:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/ts14603.bin;+RANDOM_COUNT=1;+RANDOM_SEED=14603;+RANDOM_INTER=1;+RANDOM_DAMAGE=100
+TOP_KNOWN += random_ts_damaged_end random_ts_damaged_pcm
+TOP_STREAM_TESTS += random_ts_damaged_end random_ts_damaged_pcm
 
 # Run one test in the simulator: name
 top_run = mkdir -p $(TB_LOGS) && \
@@ -359,4 +390,4 @@ cov_top: $(TOP_COV_DIR)/Vnel_tb $(foreach t,$(TOP_COV_TESTS),$(call top_manifest
 	exit $$failed
 
 # The coverage build is the small one
-TOP_COV_TESTS := $(filter-out random_large,$(TOP_COV_TESTS))
+TOP_COV_TESTS := $(filter-out random_large ts_tools_large,$(TOP_COV_TESTS))
