@@ -278,14 +278,11 @@ sets run a second time, and ``errors`` a third, with the window
 withholding its bytes in 60% (30% for ``errors``) of cycles, so that the
 parser also waits for bytes inside its elements.
 
-``make test_hdr_resend`` fails today because the reference model reads
-the picture's PPS from freed memory once the same PPS id is parsed again
-in the job. Its picture records of ``ts_resend`` carry a wrong PPS id and
-SPS id, and for ``ts_midpic`` it writes no picture record, so the set
-cannot be written and counts as failed. The target is listed in
-``dv/known_failures.txt``. The interface specification does not say how
-a slice segment that follows such a PPS is parsed. The design parses it
-with the picture's copy of the PPS.
+``make test_hdr_resend`` sends a PPS again in the job of a picture, after
+its last slice segment (``ts_resend``) and between its two segments
+(``ts_midpic``). The picture keeps the sets that its first segment
+activated, as the interface specification states, in the design and in
+the model.
 
 4:2:2 and 4:4:4 header tests
 ============================
@@ -472,10 +469,11 @@ the slice data mostly as a ``CuQpDeltaVal`` out of range.
        8x8, 16x16 and 32x32, and bypassed CUs in some
 
 ``random_ts_damaged_end`` and ``random_ts_damaged_pcm`` replay two streams
-of a longer run of the random test with damaged slice data, one with a bit
-flipped in its last slice data byte and one whose flipped bit the design
-reports at a PCM CU. Both fail today, and ``dv/tb/README.rst`` gives the
-reasons under Known issues.
+of a longer run of the random test with damaged slice data, in which the
+last bit taken after a terminate bin of 1 is 0, once at the end of a
+segment and once at a PCM CU. They found that the model checked only the
+zero bits up to the byte boundary, and the model now follows the landing
+rule of the design (``doc/microarchitecture.rst``, Terminate landing rule).
 
 The random tests take ``+RANDOM_TS=1``, which sets the encoder's
 ``random_ts_tools`` field. The encoder then draws the tools from the stream

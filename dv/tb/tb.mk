@@ -256,17 +256,16 @@ TOP_STREAM_TESTS += random_ts random_ts_inter
 
 # A 4:4:4 stream of the random tool draws (seed 13103) with a bit flipped in the last byte of the
 # third slice segment of its second picture, which moves rbsp_stop_one_bit within that byte and
-# leaves every bin as it was. The model decodes it without error and the design reports EARLY_END,
-# so it fails today (a known issue in the README)
+# leaves every bin as it was, so the last bit taken after the terminate bin is 0 (EARLY_END)
 TOP_TABLE += \
   random_ts_damaged_end:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/ts13103.bin;+RANDOM_COUNT=1;+RANDOM_SEED=13103;+RANDOM_INTER=1;+RANDOM_DAMAGE=100
 
 # A 12-bit 4:2:0 stream of the random draws (seed 14603, no tool drawn, PCM) with a bit flipped in
-# the first slice segment of its first picture, which the design ends with PCM_ALIGN and the model
-# decodes on to END_MISSING; it fails today (a known issue in the README)
+# the first slice segment of its first picture, so the last bit taken after a pcm_flag of 1 is 0
+# (PCM_ALIGN)
 TOP_TABLE += \
   random_ts_damaged_pcm:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/ts14603.bin;+RANDOM_COUNT=1;+RANDOM_SEED=14603;+RANDOM_INTER=1;+RANDOM_DAMAGE=100
-TOP_KNOWN += random_ts_damaged_end random_ts_damaged_pcm
+TOP_TESTS += random_ts_damaged_end random_ts_damaged_pcm
 TOP_STREAM_TESTS += random_ts_damaged_end random_ts_damaged_pcm
 
 # Run one test in the simulator: name
