@@ -669,8 +669,9 @@ fields they do not use.
 Gate level
 ----------
 
-The small build's netlist holds 185,996 cells (43,843 registers, area
-70,803.1) and meets the clock with 3 ps to spare beyond the 33 ps asked.
+The small build's netlist holds 189,019 cells (44,032 registers, area
+71,001.6) and meets the clock with 11 ps to spare beyond the 33 ps asked.
+``make gate`` ran on ``9cf6c2d``.
 
 .. list-table::
    :header-rows: 1
