@@ -692,7 +692,10 @@ fixed list, and they are never applied to the product. The first 30 rows
 were drawn across the units. M31 and M32 were drawn later in the places of
 M13 and M24, and six more were drawn with ``--add 6 --since v1.0`` on the
 lines of the coding tree, intra syntax and SPS parser that changed for
-4:2:2 and 4:4:4. The table holds 38 rows.
+4:2:2 and 4:4:4. For the transform-skip tools, M39 and M40 were drawn on
+the changed lines of the header path, and M41 to M46 with ``--add 6
+--since af43a6f`` on those of the residual unit, the coding tree and the
+context store. The table holds 46 rows.
 
 Before the test, the run lints the faulty module in Verilator. A fault that
 does not build counts as not built and fails the run, because a test that
@@ -840,8 +843,10 @@ the rows killed, proved equivalent, waived, survived, not proved, gone, not
 built and not run, and the number of rows selected and in the table. The run
 passes only when every selected row is killed, proved or waived.
 
-The whole table of 38 rows has not been run in this revision. A run of the
-four rows that changed (``MUTANT_IDS="M13 M24 M16 M17"``) killed M13 and M16
-with ``make test_hdr`` and M24 with ``make test_res``, and proved M17
-equivalent, with no row waived. A run of M32 and M33, made after the
-equivalence check began to read submodules, proved both again.
+The whole table of 46 rows was run on ``8a9f97e``, whose RTL is that of
+this revision: 43 rows killed, M17, M32 and M33 proved equivalent, none
+waived, in 21 minutes with ``JOBS=4``. M46 survived a first run of its own,
+because the residual unit test let S2 fire in every ``tb_valid`` cycle and
+so never entered ``P_START``. Four new ``test_res`` runs hold the handoff
+there on a share of the blocks, and M46 is killed by them.
+
