@@ -271,16 +271,14 @@ when a job has no picture record.
        the earlier one in the same job, redefining the transform skip size
        or dropping the range extension, and (``ts_midpic``) sent between
        the two slice segments of the earlier picture
-       (``make test_hdr_resend``)
 
 The ``crafted``, ``syntax``, ``rext``, ``ts_tools`` and ``ts_resend``
 sets run a second time, and ``errors`` a third, with the window
 withholding its bytes in 60% (30% for ``errors``) of cycles, so that the
 parser also waits for bytes inside its elements.
 
-``make test_hdr_resend`` sends a PPS again in the job of a picture, after
-its last slice segment (``ts_resend``) and between its two segments
-(``ts_midpic``). The picture keeps the sets that its first segment
+``ts_resend`` and ``ts_midpic`` send a PPS again in the job of a picture,
+after its last slice segment and between its two segments. The picture keeps the sets that its first segment
 activated, as the interface specification states, in the design and in
 the model.
 

@@ -276,15 +276,8 @@ def write_tools(make, out):
 
 def main():
     global MODEL
-    resend = sys.argv[1] == '--resend'
-    out, MODEL = sys.argv[1 + resend], sys.argv[2 + resend]
+    out, MODEL = sys.argv[1], sys.argv[2]
     os.makedirs(out, exist_ok=True)
-
-    # Parameter sets sent again after a slice segment of a picture, alone
-    if resend:
-        write_tools(craft.ts_resend, out)
-        write_tools(craft.ts_midpic, out)
-        return
 
     # Natural streams, concatenated so each redefines SPS 0 and PPS 0, and picture sizes at the limits. The other
     # sets are made from libx265 streams by dropping, cutting or rewriting NAL units.
@@ -303,6 +296,10 @@ def main():
         write_case([au for group in make(encode, out) for au in group], 8192, os.path.join(out, make.__name__))
 
     write_tools(craft.ts_tools, out)
+
+    # Parameter sets sent again after a slice segment of a picture
+    write_tools(craft.ts_resend, out)
+    write_tools(craft.ts_midpic, out)
 
     # Check the model's parse of the crafted headers, all legal, against ffmpeg's
     compare = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'scripts', 'hdr_compare.py')

@@ -13,7 +13,7 @@ HDR_UNIT_SOURCES := rtl/common/macros/fakeram_256x128.v rtl/common/macros/fakera
 # window withholds bytes that are left
 HDR_UNIT_SETS := natural:8192:0 crafted:8192:0 syntax:8192:0 errors:8192:0 damaged:8192:0 reset:8192:0 \
   size_large:8192:0 size_small:4096:0 short:8192:0 rext:8192:0 rext_errors:8192:0 ts_tools:8192:0 crafted:8192:60 \
-  syntax:8192:60 errors:8192:30 rext:8192:60 ts_tools:8192:60
+  syntax:8192:60 errors:8192:30 rext:8192:60 ts_tools:8192:60 ts_resend:8192:0 ts_resend:8192:60 ts_midpic:8192:0
 
 $(HDR_UNIT_BUILD)/files.f: $(HDR_UNIT_SOURCES) $(HDR_UNIT_DIR)/unit.mk
 	@mkdir -p $(dir $@)
@@ -48,16 +48,4 @@ test_hdr: $(HDR_UNIT_BUILD)/files.f $(HDR_UNIT_BUILD)/cases/stamp
 	@echo "test_hdr: header path, seed $(SEED)"
 	$(call hdr_sets,$(HDR_UNIT_SETS))
 
-# Parameter sets sent again after a slice segment of a job. The sets are written on every run, and a set that the
-# script could not write fails in the simulator for want of its files.
-HDR_RESEND_SETS := ts_resend ts_midpic
-
-.PHONY: test_hdr_resend
-test_hdr_resend: $(HDR_UNIT_BUILD)/files.f $(HDR_UNIT_BUILD)/cases/stamp
-	@echo "test_hdr_resend: header path, seed $(SEED)"
-	@cd $(HDR_UNIT_BUILD)/cases && rm -f $(foreach s,$(HDR_RESEND_SETS),$(s).bin $(s).exp $(s).jobs $(s).joblist $(s).records)
-	@python3 $(HDR_UNIT_DIR)/make_streams.py --resend $(HDR_UNIT_BUILD)/cases $(NELMODEL) || \
-	  echo "test_hdr_resend: make_streams.py did not write every set"
-	$(call hdr_sets,ts_resend:8192:0 ts_resend:8192:60 ts_midpic:8192:0)
-
-UNIT_TESTS += test_hdr test_hdr_resend
+UNIT_TESTS += test_hdr
