@@ -697,7 +697,9 @@ context store. The table holds 46 rows.
 
 Before the test, the run lints the faulty module in Verilator. A fault that
 does not build counts as not built and fails the run, because a test that
-fails to build kills nothing. A row whose drawn text is no longer found
+fails to build kills nothing. A test that make reports as terminated or
+killed by a signal from outside (for example when the run itself is
+stopped) decided nothing either, so it counts as not run and fails the run. A row whose drawn text is no longer found
 counts as gone and fails the run too.
 
 A row stays in the table for as long as the logic it was drawn on is in the

@@ -37,6 +37,11 @@ run_row() {
     return
   fi
   if ! make -C "$copy" --no-print-directory "$test" BUILD="$copy/build" >"$copy/test.log" 2>&1; then
+    # A test stopped by a signal from outside decided nothing
+    if grep -q -E '\*\*\* .*(Terminated|Killed)$|No child processes' "$copy/test.log"; then
+      echo "$id	stopped	$file:$line $operator, $test was stopped from outside before it decided"
+      return
+    fi
     echo "$id	killed	$file:$line $operator, by $test"
     return
   fi
@@ -227,6 +232,7 @@ while IFS=$'\t' read -r id status detail; do
     unproved) unproved=$((unproved + 1)) ;;
     gone) gone=$((gone + 1)) ;;
     unbuilt) broken=$((broken + 1)) ;;
+    stopped) missing=$((missing + 1)) ;;
     *) echo "mutants: $id gave an unknown result: $status $detail"; missing=$((missing + 1)) ;;
   esac
   echo "mutants: $id	$status	$detail$note"
