@@ -652,13 +652,13 @@ Results
 -------
 
 The last run of ``make coverage`` was part of a ``make ci`` run at revision
-``0fd6663`` on eight cores, and took 20 minutes with the default settings.
-The residual tests now run as groups of their own beside the others, and
-``test_res`` alone still takes about 1,000 s in Verilator. Every test passed
-in Verilator. The report of that run failed on one exclusion of
-``nel_ade.v`` whose line had moved by one, and it passed once the exclusion
-named the new line (``make coverage_report`` on the same data). Every cover
-point of the test plan was hit, and both figures are above the 90% goal.
+``426c528`` on eight cores, and took 31 minutes with the default settings.
+Its longest group was ``test_res``, whose 51 runs took about 45 minutes in
+Verilator beside the other groups. Every test passed in Verilator. The
+report of that run failed on one exclusion of ``nel_hdr_pwt.v`` whose line
+had moved, and it passed once the exclusion named the new line (``make
+coverage_report`` on the same data). Every cover point of the test plan was
+hit, and both figures are above the 90% goal.
 
 .. list-table::
    :header-rows: 1
@@ -667,10 +667,10 @@ point of the test plan was hit, and both figures are above the 90% goal.
      - lines
      - branches
    * - ``rtl/``
-     - 98.51% (6031/6122)
-     - 94.16% (2981/3166)
+     - 98.60% (6075/6161)
+     - 94.48% (3012/3188)
 
-327 of the 327 cover points were hit, including the stream cover points of
+413 of the 413 cover points were hit, including the stream cover points of
 the random top-level tests. In the header path the missed branches are
 mostly the arms in which an element of a PPS or of a short-term set waits
 for bytes, the arms of an element error that is not a cut, and an

@@ -56,7 +56,7 @@ coverage_off -file "*rtl/hdr/nel_hdr_pps.v" -lines 480
 // The state register only holds its named states: `default: state_next = P_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_ptl.v" -lines 135
 // The state register only holds its named states: `default: state_next = S_IDLE;`
-coverage_off -file "*rtl/hdr/nel_hdr_pwt.v" -lines 261
+coverage_off -file "*rtl/hdr/nel_hdr_pwt.v" -lines 269
 // The state register only holds its named states: `default: state_next = S_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_rps.v" -lines 444
 // The state register only holds its named states: `default: state_next = S_IDLE;`
