@@ -653,7 +653,7 @@ Results
 
 The last run of ``make coverage`` was part of a ``make ci`` run at revision
 ``426c528`` on eight cores, and took 31 minutes with the default settings.
-Its longest group was ``test_res``, whose 51 runs took about 45 minutes in
+Its longest group was ``test_res``, whose 51 runs took 1,817 s in
 Verilator beside the other groups. Every test passed in Verilator. The
 report of that run failed on one exclusion of ``nel_hdr_pwt.v`` whose line
 had moved, and it passed once the exclusion named the new line (``make
