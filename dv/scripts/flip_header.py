@@ -12,6 +12,8 @@ import subprocess
 import sys
 import tempfile
 
+from top_streams import unescape
+
 
 def header_trace(model, stream):
     with tempfile.NamedTemporaryFile(suffix=".txt") as headers:
@@ -46,17 +48,6 @@ def nal_units(data):
     return spans
 
 
-def unescape(raw):
-    out, zeros = bytearray(), 0
-    for byte in raw:
-        if zeros >= 2 and byte == 3:
-            zeros = 0
-            continue
-        out.append(byte)
-        zeros = zeros + 1 if byte == 0 else 0
-    return out
-
-
 def escape(rbsp):
     out, zeros = bytearray(), 0
     for byte in rbsp:
@@ -87,7 +78,7 @@ def main(args):
         if name not in fields:
             continue
         pos = fields[name][0] + offset
-        rbsp = unescape(data[start:end])
+        rbsp = bytearray(unescape(data[start:end]))
         rbsp[pos >> 3] ^= 0x80 >> (pos & 7)
         out += data[last:start] + escape(rbsp)
         last = end

@@ -1046,18 +1046,7 @@ def check_ffmpeg_values(path, wanted):
 
 def picture_fields(records, job):
     """Format fields of the picture record of one job in a model record file."""
-    words = []
-    inside = False
-    for line in open(records):
-        line = line.strip()
-        if line.startswith("# job"):
-            inside = int(line.split()[2]) == job
-        elif line.startswith("#"):
-            inside = inside and line == "# job %d" % job
-        elif inside and line:
-            words.append(int(line, 16))
-    if not words or words[0] & 0xFF != 0x01:
-        raise SystemExit("top_streams: job %d of %s has no picture record" % (job, records))
+    words = job_words(records, job)
     return {"chroma_format_idc": (words[2] >> 37) & 0x3, "BitDepthY": (words[1] >> 3) & 0xF,
             "BitDepthC": (words[1] >> 7) & 0xF, "pcm_enabled_flag": (words[1] >> 13) & 1,
             "PcmBitDepthY": (words[1] >> 14) & 0xF, "PcmBitDepthC": (words[1] >> 18) & 0xF}
