@@ -15,7 +15,8 @@ Of the tools of the SPS and PPS range extensions, the transform-skip tools
 are decoded: ``transform_skip_rotation_enabled_flag``,
 ``transform_skip_context_enabled_flag``, ``implicit_rdpcm_enabled_flag``,
 ``explicit_rdpcm_enabled_flag``, ``intra_smoothing_disabled_flag`` and
-``log2_max_transform_skip_block_size_minus2``. A parameter set that turns
+``log2_max_transform_skip_block_size_minus2``, and so is
+``persistent_rice_adaptation_enabled_flag``. A parameter set that turns
 another range-extension tool on, a monochrome stream and a stream with
 separate colour planes are rejected with ``HDR_UNSUP`` (see Header checks).
 The records of 4:2:0 streams are the same whatever the profile, and a
@@ -528,7 +529,10 @@ Picture record (0x01)
      - [43:42]
      - ``log2_max_transform_skip_block_size_minus2`` (0 when the PPS does not code it)
    * - 2
-     - [45:44]
+     - [44]
+     - ``persistent_rice_adaptation_enabled_flag``
+   * - 2
+     - [45]
      - reserved, zero (the slice segment count is in the dispatch record)
    * - 2
      - [51:46]
@@ -1131,16 +1135,32 @@ n x 2^cRiceParam for n below 4, and at least 2^(n - 3 + cRiceParam) +
 cRiceParam bits (ITU-T H.265, 9.3.3.11). ``PREFIX_LIMIT`` is raised at the
 first prefix bin equal to 1 after which this value plus 1, the smallest base
 level, exceeds 32768, because no ``TransCoeffLevel`` of the code can then lie
-in -32768 to 32767. With cRiceParam from 0 to 4 this is the bin at which n +
-cRiceParam reaches 18. The completion's bin count includes that bin and no
-bin after it. The rule depends only on n and cRiceParam, so it holds as it
-stands for a wider range of the Rice parameter.
+in -32768 to 32767. With cRiceParam from 0 to 12 this is the bin at which n +
+cRiceParam reaches 18. With cRiceParam 13 it is the fourth prefix bin equal
+to 1, and with cRiceParam 14 the second. The completion's bin count includes
+that bin and no bin after it. The rule depends only on n and cRiceParam, and
+it applies to every stream, with or without persistent Rice adaptation.
 
-While cRiceParam is at most 12, a code that passes this check has a suffix
-of at most 14 bits, so no longer suffix is ever accumulated. Such a code can
-still give a level of up to 32770 + 2^(cRiceParam + 1), and a
-``TransCoeffLevel`` outside -32768 to 32767 from it raises ``LEVEL_RANGE``
-after the last bin of its sub-block.
+A code that passes this check has a suffix of at most 14 bits, so no longer
+suffix is ever accumulated. Such a code can still give a level of up to
+32770 + 2^(cRiceParam + 1), and a ``TransCoeffLevel`` outside -32768 to
+32767 from it raises ``LEVEL_RANGE`` after the last bin of its sub-block.
+
+With ``persistent_rice_adaptation_enabled_flag`` equal to 1 the Rice
+parameter follows ITU-T H.265, 9.3.3.11. Four counters ``StatCoeff[0]`` to
+``StatCoeff[3]`` are set to 0 wherever the contexts are initialized, and are
+stored and restored with the contexts at the wavefront and dependent slice
+segment points of 9.3.1. A sub-block uses ``StatCoeff[sbType]``, where
+``sbType`` is 2 for luma and 0 for chroma, plus 1 when the block is
+transform-skipped or bypassed. Its first ``coeff_abs_level_remaining``
+starts with cRiceParam equal to ``StatCoeff[sbType] / 4``, and the value of
+that code then updates the counter: it is raised by 1 when the value is at
+least 3 x 2^(StatCoeff / 4), and lowered by 1 when twice the value is below
+2^(StatCoeff / 4) and the counter is above 0. Within the sub-block
+cRiceParam is raised by 1 after every level above 3 x 2^cRiceParam, without
+the cap of 4 of version 1. Because a level above 32768 fails, the counter
+never exceeds 56 and cRiceParam never exceeds 14. With the flag equal to 0
+every sub-block starts at cRiceParam 0 and the cap of 4 applies.
 
 Every start code (``00 00 01``) of the access unit begins a NAL unit, which
 ends at the next start code or at the end of the access unit, less its
@@ -1209,8 +1229,7 @@ refers to the slot completes with ``HDR_PARAM``.
      - ``chroma_format_idc`` equal to 0, ``separate_colour_plane_flag``
        equal to 1, a bit depth above 12, ``CtbLog2SizeY`` below 4,
        ``extended_precision_processing_flag``,
-       ``high_precision_offsets_enabled_flag``,
-       ``persistent_rice_adaptation_enabled_flag`` or
+       ``high_precision_offsets_enabled_flag`` or
        ``cabac_bypass_alignment_enabled_flag`` equal to 1,
        ``sps_scc_extension_flag`` equal to 1 (the other extension flags and
        their data are ignored)

@@ -672,7 +672,19 @@ are written by the end of its 22nd cycle in S2 and ``INIT`` fires in its
 9.3.2.2. ``WPP_LOAD`` and ``DEP_LOAD`` copy the set at the end of their
 first cycle and fire in the second, so the candidates read in that cycle
 see the loaded set. ``WPP_SAVE`` and ``DEP_SAVE`` fire at once and copy at
-that edge. The counter outputs are registered, one cycle after their
+that edge.
+
+Each of the three sets of ``nel_ctx`` (working, wavefront and dependent
+segment) also holds the four ``StatCoeff`` counters of persistent Rice
+adaptation, 6 bits each (``NEL_STAT_W``), which never exceed 56. ``INIT``
+clears the working counters when it starts, and the four copy operations
+copy them with the contexts. ``nel_ctx`` drives the working counters on
+``stat_coeff[23:0]`` (``StatCoeff[i]`` in bits ``6i +: 6``) and takes one
+write per cycle from ``nel_res`` on ``stat_wr_en``, ``stat_wr_idx[1:0]``
+and ``stat_wr_value[5:0]``. A write never meets ``INIT`` or a copy, because
+both happen only while ``nel_ctu`` owns S1 between transform blocks, and
+the bound checker asserts it. The counters are kept whatever the picture's
+flag, and are read only under it. The counter outputs are registered, one cycle after their
 event. A syntax or residual error reaches the sequencer one cycle after the
 bin that raised it, and S2 can fire the selected candidate in that cycle.
 That operation is not a decoded bin, so the core counts no bin while
@@ -2501,7 +2513,14 @@ core outputs ``core_err`` (level until ``abort``) with
 ``nel_res`` takes ``tb_valid`` (pulse), ``tb_log2[2:0]``,
 ``tb_cidx[1:0]``, ``tb_lower``, ``tb_scan[1:0]``, ``tb_ts_allowed``,
 ``tb_bypass``, ``tb_sdh``, ``tb_ts_ctx``, ``tb_explicit``, ``tb_implicit``, and returns ``tb_done`` (pulse), ``res_rec_busy`` (level) and
-``res_err`` (pulse) with ``res_err_code[7:0]``. ``nel_ctu`` returns
+``res_err`` (pulse) with ``res_err_code[7:0]``. It also takes the picture
+field ``rice_persist`` (``persistent_rice_adaptation_enabled_flag``, picture
+record word 2 bit 44) and the working counters ``stat_coeff[23:0]``, and
+drives the counter write ``stat_wr_en``, ``stat_wr_idx[1:0]`` and
+``stat_wr_value[5:0]``, which ``nel_bin`` passes to ``nel_ctx``. The update
+of a sub-block's counter is written by the edge of the block's ``tb_done``
+at the latest, so a ``WPP_SAVE`` or ``DEP_SAVE`` after the CTU's syntax
+copies it, and a later sub-block that reads the same counter sees it. ``nel_ctu`` returns
 ``ctu_rec_busy`` (level), high while its record queue holds words of
 complete records.
 

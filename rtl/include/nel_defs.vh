@@ -135,6 +135,7 @@
 `define NEL_CTX_RDPCM         8'd157
 `define NEL_CTX_RDPCM_DIR     8'd159
 `define NEL_CTX_COUNT         161
+`define NEL_STAT_W            6
 
 // Register offsets
 `define NEL_REG_ID            12'h000
