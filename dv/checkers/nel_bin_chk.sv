@@ -150,3 +150,92 @@ bind nel_bin nel_bin_chk u_nel_bin_chk (
     .core_err     (core_err),
     .core_err_code(core_err_code)
 );
+
+// Context store checker of the StatCoeff counters
+module nel_ctx_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        init_start,
+    input logic        copy_en,
+    input logic [ 3:0] copy_op,
+    input logic        stat_wr_en,
+    input logic [ 1:0] stat_wr_idx,
+    input logic [ 5:0] stat_wr_value,
+    input logic [23:0] stat_coeff,
+    input logic [23:0] stat_wpp,
+    input logic [23:0] stat_dep
+);
+
+  localparam int STAT_W = `NEL_STAT_W;
+  localparam int STAT_MAX = 56;
+
+  // Working counters after the write of this cycle
+  logic [23:0] stat_written;
+
+  always_comb begin
+    stat_written = stat_coeff;
+    stat_written[STAT_W*stat_wr_idx+:STAT_W] = stat_wr_value;
+  end
+
+  wire load_wpp = copy_en && copy_op == `NEL_OP_WPP_LOAD;
+  wire load_dep = copy_en && copy_op == `NEL_OP_DEP_LOAD;
+  wire save_wpp = copy_en && copy_op == `NEL_OP_WPP_SAVE;
+  wire save_dep = copy_en && copy_op == `NEL_OP_DEP_SAVE;
+
+  // Keep every counter write apart from INIT and the copies
+  a_stat_wr_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_wr_en |-> !init_start && !copy_en);
+
+  a_stat_wr_max :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_wr_en |-> stat_wr_value <= STAT_MAX);
+
+  // Clear the working counters at INIT and write one counter
+  a_stat_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_start |=> stat_coeff == 24'd0);
+
+  a_stat_write :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_wr_en |=> stat_coeff === $past(
+      stat_written
+  ));
+
+  // Copy the sets exactly, unknown bits included
+  a_stat_wpp_load :
+  assert property (@(posedge clk) disable iff (!rst_n) load_wpp |=> stat_coeff === $past(stat_wpp));
+
+  a_stat_dep_load :
+  assert property (@(posedge clk) disable iff (!rst_n) load_dep |=> stat_coeff === $past(stat_dep));
+
+  a_stat_wpp_save :
+  assert property (@(posedge clk) disable iff (!rst_n) save_wpp |=> stat_wpp === $past(stat_coeff));
+
+  a_stat_dep_save :
+  assert property (@(posedge clk) disable iff (!rst_n) save_dep |=> stat_dep === $past(stat_coeff));
+
+  // Hold every set between its events
+  a_stat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stat_wr_en && !init_start && !load_wpp && !load_dep |=> stat_coeff === $past(
+      stat_coeff
+  ));
+
+  a_stat_wpp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !save_wpp |=> stat_wpp === $past(stat_wpp));
+
+  a_stat_dep_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !save_dep |=> stat_dep === $past(stat_dep));
+
+endmodule
+
+bind nel_ctx nel_ctx_chk u_nel_ctx_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .init_start   (init_start),
+    .copy_en      (copy_en),
+    .copy_op      (copy_op),
+    .stat_wr_en   (stat_wr_en),
+    .stat_wr_idx  (stat_wr_idx),
+    .stat_wr_value(stat_wr_value),
+    .stat_coeff   (stat_coeff),
+    .stat_wpp     ({stat_wpp_reg[3], stat_wpp_reg[2], stat_wpp_reg[1], stat_wpp_reg[0]}),
+    .stat_dep     ({stat_dep_reg[3], stat_dep_reg[2], stat_dep_reg[1], stat_dep_reg[0]})
+);

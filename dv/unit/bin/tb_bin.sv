@@ -75,6 +75,10 @@ module tb_bin;
   logic                  cnt_pf_stall;
   logic                  cnt_fd_stall;
   logic                  cnt_rc_stall;
+  logic [          23:0] stat_coeff;
+  logic                  stat_wr_en;
+  logic [           1:0] stat_wr_idx;
+  logic [           5:0] stat_wr_value;
 
   nel_bin dut (
       .clk          (clk),
@@ -110,7 +114,11 @@ module tb_bin;
       .cnt_trm      (cnt_trm),
       .cnt_pf_stall (cnt_pf_stall),
       .cnt_fd_stall (cnt_fd_stall),
-      .cnt_rc_stall (cnt_rc_stall)
+      .cnt_rc_stall (cnt_rc_stall),
+      .stat_coeff   (stat_coeff),
+      .stat_wr_en   (stat_wr_en),
+      .stat_wr_idx  (stat_wr_idx),
+      .stat_wr_value(stat_wr_value)
   );
 
   // Owner state
@@ -446,6 +454,136 @@ module tb_bin;
 
   assign rst_n = (reset_hold == 0) && (cycle > 4);
 
+  // StatCoeff counters: predict INIT and the copies from S2 as the core sequences them,
+  // and write the counters at random in the other cycles
+  localparam int STAT_MAX = 56;
+  localparam int COPY_KINDS = 4;
+  localparam string COPY_NAMES[COPY_KINDS] = '{"WPP_SAVE", "WPP_LOAD", "DEP_SAVE", "DEP_LOAD"};
+
+  logic       load_phase = 1'b0;
+  logic       init_busy = 1'b0;
+  logic       wr_want = 1'b0;
+  logic [1:0] wr_idx_next = 2'd0;
+  logic [5:0] wr_value_next = 6'd0;
+  logic       init_now;
+  logic       copy_now;
+  int         copy_kind;
+  logic [3:0] source_nonzero;
+  logic [5:0] model_work           [         4];
+  logic [5:0] model_wpp            [         4];
+  logic [5:0] model_dep            [         4];
+  logic [3:0] known_work = 4'd0;
+  logic [3:0] known_wpp = 4'd0;
+  logic [3:0] known_dep = 4'd0;
+  logic       wrote_last = 1'b0;
+  int         copied_last = -1;
+  logic       event_last = 1'b0;
+  int         stat_passed = 0;
+  int         stat_writes = 0;
+  int         init_clears = 0;
+  int         init_after = 0;
+  int         copies_seen          [COPY_KINDS] = '{0, 0, 0, 0};
+  int         copies_full          [COPY_KINDS] = '{0, 0, 0, 0};
+  int         writes_before        [COPY_KINDS] = '{0, 0, 0, 0};
+  int         writes_after         [COPY_KINDS] = '{0, 0, 0, 0};
+
+  function automatic int copy_index(logic [3:0] op);
+    case (op)
+      `NEL_OP_WPP_SAVE: return 0;
+      `NEL_OP_WPP_LOAD: return 1;
+      `NEL_OP_DEP_SAVE: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  function automatic logic [3:0] nonzero(logic [5:0] set[4], logic [3:0] known);
+    for (int i = 0; i < 4; i++) nonzero[i] = known[i] && (set[i] != 6'd0);
+  endfunction
+
+  always_comb begin
+    init_now = (s2_op == `NEL_OP_INIT) && !init_busy && !core_err;
+    copy_now = (((s2_op == `NEL_OP_WPP_LOAD) || (s2_op == `NEL_OP_DEP_LOAD)) && !load_phase && !core_err)
+        || (((s2_op == `NEL_OP_WPP_SAVE) || (s2_op == `NEL_OP_DEP_SAVE)) && s2_fire);
+    copy_kind = copy_index(s2_op);
+    case (copy_kind)
+      1: source_nonzero = nonzero(model_wpp, known_wpp);
+      3: source_nonzero = nonzero(model_dep, known_dep);
+      default: source_nonzero = nonzero(model_work, known_work);
+    endcase
+  end
+
+  assign stat_wr_en    = rst_n && wr_want && !init_now && !copy_now;
+  assign stat_wr_idx   = wr_idx_next;
+  assign stat_wr_value = wr_value_next;
+
+  always @(posedge clk) begin
+    // Compare the working counters that the model knows
+    for (int i = 0; i < 4; i++) begin
+      if (known_work[i] && stat_coeff[6*i+:6] !== model_work[i]) begin
+        fail($sformatf("StatCoeff[%0d] %0d, expected %0d", i, stat_coeff[6*i+:6], model_work[i]));
+      end
+    end
+    if (event_last && known_work != 4'd0) stat_passed <= stat_passed + 1;
+
+    // Count the cases that the checks must reach
+    if (copy_now) begin
+      copies_seen[copy_kind] <= copies_seen[copy_kind] + 1;
+      if (source_nonzero != 4'd0) copies_full[copy_kind] <= copies_full[copy_kind] + 1;
+      if (wrote_last) writes_before[copy_kind] <= writes_before[copy_kind] + 1;
+    end
+    if (stat_wr_en && copied_last >= 0) writes_after[copied_last] <= writes_after[copied_last] + 1;
+    if (init_now && nonzero(model_work, known_work) != 4'd0) init_clears <= init_clears + 1;
+    if (stat_wr_en && init_busy) init_after <= init_after + 1;
+    if (stat_wr_en) stat_writes <= stat_writes + 1;
+    wrote_last  <= stat_wr_en;
+    copied_last <= copy_now ? copy_kind : -1;
+    event_last  <= stat_wr_en || init_now || copy_now;
+
+    // Update the model in the order of the store: copy, clear, write
+    if (copy_now) begin
+      case (s2_op)
+        `NEL_OP_WPP_SAVE: begin
+          model_wpp <= model_work;
+          known_wpp <= known_work;
+        end
+        `NEL_OP_DEP_SAVE: begin
+          model_dep <= model_work;
+          known_dep <= known_work;
+        end
+        default: begin
+        end
+      endcase
+    end
+    for (int i = 0; i < 4; i++) begin
+      if (copy_now && s2_op == `NEL_OP_WPP_LOAD) model_work[i] <= model_wpp[i];
+      if (copy_now && s2_op == `NEL_OP_DEP_LOAD) model_work[i] <= model_dep[i];
+      if (init_now) model_work[i] <= 6'd0;
+      if (stat_wr_en && int'(stat_wr_idx) == i) model_work[i] <= stat_wr_value;
+    end
+    if (copy_now && s2_op == `NEL_OP_WPP_LOAD) known_work <= known_wpp;
+    else if (copy_now && s2_op == `NEL_OP_DEP_LOAD) known_work <= known_dep;
+    else if (init_now) known_work <= 4'hF;
+    else if (stat_wr_en) known_work[stat_wr_idx] <= 1'b1;
+
+    // Follow the load phase and the INIT run of S2
+    if (!rst_n || abort) begin
+      load_phase <= 1'b0;
+      init_busy  <= 1'b0;
+    end else begin
+      if ((s2_op == `NEL_OP_WPP_LOAD || s2_op == `NEL_OP_DEP_LOAD) && !load_phase && !core_err)
+        load_phase <= 1'b1;
+      else if (s2_fire) load_phase <= 1'b0;
+      if (init_now) init_busy <= 1'b1;
+      else if (s2_fire) init_busy <= 1'b0;
+    end
+
+    // Draw the next write, most often next to INIT and the copies, and often near the bound
+    wr_want <= $urandom_range(0, 99) < ((s2_op >= `NEL_OP_INIT) ? 70 : 40);
+    wr_idx_next <= 2'($urandom_range(0, 3));
+    if ($urandom_range(0, 3) == 0) wr_value_next <= 6'(STAT_MAX - $urandom_range(0, 3));
+    else wr_value_next <= 6'($urandom_range(0, STAT_MAX));
+  end
+
   // Run until every case is done
   initial begin
     #0;
@@ -476,6 +614,22 @@ module tb_bin;
     end
     $display("tb_bin: %0d expected errors seen, %0d resets under traffic", errors_seen,
              resets_done);
+
+    // Require every counter case to have been reached
+    $display(
+        "tb_bin: %0d counter writes, %0d INIT clears of nonzero counters, %0d writes during INIT",
+        stat_writes, init_clears, init_after);
+    for (int k = 0; k < COPY_KINDS; k++) begin
+      $display(
+          "tb_bin: %s: %0d copies, %0d of nonzero counters, %0d writes the cycle before, %0d after",
+          COPY_NAMES[k], copies_seen[k], copies_full[k], writes_before[k], writes_after[k]);
+      if (copies_full[k] == 0) fail($sformatf("no %s of nonzero counters", COPY_NAMES[k]));
+      if (writes_before[k] == 0) fail($sformatf("no write in the cycle before %s", COPY_NAMES[k]));
+      if (writes_after[k] == 0) fail($sformatf("no write in the cycle after %s", COPY_NAMES[k]));
+    end
+    if (init_clears == 0) fail("no INIT cleared a nonzero counter");
+    if (init_after == 0) fail("no counter write during INIT");
+    passed += stat_passed;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_bin: failures");
     $finish;
