@@ -34,6 +34,7 @@
 `define SPSF_IMPLICIT     97
 `define SPSF_EXPLICIT     98
 `define SPSF_SMOOTHING    99
+`define SPSF_RICE         100
 
 // PPS field word
 `define PPSF_SPS_ID       3:0

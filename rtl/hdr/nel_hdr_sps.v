@@ -607,12 +607,13 @@ module nel_hdr_sps #(
         end
       end
 
-      // Keep the transform-skip tools and refuse the other range extension tools
+      // Keep the transform-skip tools and persistent Rice adaptation, and refuse the
+      // other range extension tools
       S_RANGE: begin
         el_valid = 1'b1;
         el_bits  = 6'd9;
         if (el_done) begin
-          if (el_value[RANGE_EXTENDED] || el_value[RANGE_HIGH_OFFSETS] || el_value[RANGE_RICE] ||
+          if (el_value[RANGE_EXTENDED] || el_value[RANGE_HIGH_OFFSETS] ||
               el_value[RANGE_ALIGNMENT]) begin
             fail(`NEL_ERR_HDR_UNSUP);
           end else begin
@@ -621,6 +622,7 @@ module nel_hdr_sps #(
             fields_next[`SPSF_IMPLICIT] = el_value[RANGE_IMPLICIT];
             fields_next[`SPSF_EXPLICIT] = el_value[RANGE_EXPLICIT];
             fields_next[`SPSF_SMOOTHING] = el_value[RANGE_SMOOTHING];
+            fields_next[`SPSF_RICE] = el_value[RANGE_RICE];
             state_next = S_WRITE;
           end
         end

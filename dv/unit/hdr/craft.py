@@ -863,7 +863,9 @@ def rext_errors(encode, out):
         "pcm_loop_filter_disabled_flag=0", 'pcm_enabled_flag=1')))))
     for i in SPS_REFUSED:
         add(edit(base, (33, at_first(add_sps_extension(sps_range_items([int(j == i) for j in range(9)]))))))
+        add(edit(base, (33, at_first(add_sps_extension(sps_range_items(ts_flags([RICE, i])))))))
     add(edit(base, (33, at_first(add_sps_extension(sps_range_items(ts_flags(TS_SPS + [8])))))))
+    add(edit(base, (33, at_first(add_sps_extension(sps_range_items(ts_flags(TS_SPS + [RICE, 8])))))))
     add(edit(base, (33, at_first(add_sps_extension(sps_range_items(others='001'))))))
     add(edit(base, (34, at_first(setter('init_qp_minus26=s-51')))))
     add(edit(base, (34, lambda n, *_: n.set('init_qp_minus26=s-50')), ('slice', lambda n, a, k: n.set(
@@ -883,15 +885,17 @@ def rext_errors(encode, out):
     return cases
 
 
-# Transform-skip tools of the range extensions, decoded rather than refused
+# Transform-skip tools and persistent Rice adaptation of the range extensions, decoded rather than refused
 
 TS_SPS = [0, 1, 2, 3, 5]
-SPS_REFUSED = [4, 6, 7, 8]
+RICE = 7
+SPS_REFUSED = [4, 6, 8]
 
-# Picture record fields of the tools: word, lowest bit, width
+# Picture record fields of the decoded tools: word, lowest bit, width
 TS_RECORD = {'transform_skip_context_enabled_flag': (2, 39, 1), 'implicit_rdpcm_enabled_flag': (2, 40, 1),
              'explicit_rdpcm_enabled_flag': (2, 41, 1), 'log2_max_transform_skip_block_size_minus2': (2, 42, 2),
-             'transform_skip_rotation_enabled_flag': (4, 6, 1), 'intra_smoothing_disabled_flag': (4, 7, 1)}
+             'persistent_rice_adaptation_enabled_flag': (2, 44, 1), 'transform_skip_rotation_enabled_flag': (4, 6, 1),
+             'intra_smoothing_disabled_flag': (4, 7, 1)}
 
 
 def ts_flags(indices):
@@ -996,3 +1000,39 @@ def ts_midpic(encode, out):
     aus, values = ts_case(pps_each(rext_encode(encode, out, '422_10')), settings)
     slices = [j for j, e in enumerate(aus[0]) if nal_type(e[0]) < 32]
     return [([aus[0][:slices[1]] + aus[1][:1] + aus[0][slices[1]:], aus[1][1:]], values)]
+
+
+# Persistent Rice adaptation alone in every format, with the transform-skip tools, and turned on and off from one
+# IDR access unit to the next
+def rice(encode, out):
+    bases = {name: rext_encode(encode, out, name) for name, _ in REXT_FORMATS}
+    main = encode(out, *BASE)
+    cases = []
+    add = cases.append
+    for aus in [main] + [bases[name] for name, _ in REXT_FORMATS]:
+        add(ts_case(aus, [(ts_flags([RICE]), 0, None)] * 2))
+
+    # Beside each transform-skip tool, and beside all of them in 4:2:0 and 4:4:4
+    names = [name for name, _ in REXT_FORMATS]
+    for k, i in enumerate(TS_SPS):
+        add(ts_case(bases[names[k]], [(ts_flags([i, RICE]), 1, k % 4)] * 2))
+    add(ts_case(main, [(ts_flags(TS_SPS + [RICE]), 1, 3)] * 3))
+    add(ts_case(bases['444_12'], [(ts_flags(TS_SPS + [RICE]), 1, 1)] * 2))
+
+    # Redefined at each IDR access unit: on, off with the other tools on, without a range extension, on again
+    add(ts_case(bases['422_8'][:1] * 4, [(ts_flags([RICE]), 0, None), (ts_flags(TS_SPS), 1, 2), (None, 1, None),
+                                          (ts_flags(TS_SPS + [RICE]), 1, 3)]))
+    return cases
+
+
+# The parameter sets of the next IDR picture, whose SPS turns persistent Rice adaptation on or off, sent after the
+# last slice segment of the earlier picture in the same job
+def rice_resend(encode, out):
+    idr = rext_encode(encode, out, '422_10')[:1] * 2
+    cases = []
+    for earlier, later in ((ts_flags(TS_SPS), ts_flags([RICE])), (ts_flags([RICE]), ts_flags(TS_SPS)),
+                           (None, ts_flags(TS_SPS + [RICE]))):
+        aus, values = ts_case(idr, [(earlier, 1, 2), (later, 1, 0)])
+        head = [e for e in aus[1] if nal_type(e[0]) >= 32]
+        cases.append(([aus[0] + head, [e for e in aus[1] if nal_type(e[0]) < 32]], values))
+    return cases

@@ -296,15 +296,17 @@ def main():
         write_case([au for group in make(encode, out) for au in group], 8192, os.path.join(out, make.__name__))
 
     write_tools(craft.ts_tools, out)
+    write_tools(craft.rice, out)
 
     # Parameter sets sent again after a slice segment of a picture
     write_tools(craft.ts_resend, out)
     write_tools(craft.ts_midpic, out)
+    write_tools(craft.rice_resend, out)
 
     # Check the model's parse of the crafted headers, all legal, against ffmpeg's
     compare = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'scripts', 'hdr_compare.py')
     result = subprocess.run([sys.executable, compare, '--model', MODEL] +
-                            [os.path.join(out, name + '.bin') for name in ('crafted', 'ts_tools')],
+                            [os.path.join(out, name + '.bin') for name in ('crafted', 'ts_tools', 'rice', 'rice_resend')],
                             capture_output=True, text=True)
     print(result.stdout.strip())
     if result.returncode != 0:
