@@ -684,7 +684,10 @@ write per cycle from ``nel_res`` on ``stat_wr_en``, ``stat_wr_idx[1:0]``
 and ``stat_wr_value[5:0]``. A write never meets ``INIT`` or a copy, because
 both happen only while ``nel_ctu`` owns S1 between transform blocks, and
 the bound checker asserts it. The counters are kept whatever the picture's
-flag, and are read only under it. The counter outputs are registered, one cycle after their
+flag, and are read only under it. Like the contexts, they are not reset,
+because ``INIT`` sets them before any read.
+
+The counter outputs are registered, one cycle after their
 event. A syntax or residual error reaches the sequencer one cycle after the
 bin that raised it, and S2 can fire the selected candidate in that cycle.
 That operation is not a decoded bin, so the core counts no bin while
@@ -2380,8 +2383,9 @@ the slice parsers use, including the range-extension fields of the picture
 record. The parser clears it when the parameter set starts, so a set
 without a range extension leaves those fields zero. ``nel_hdr_sps`` reads
 the nine SPS range-extension flags as one 9-bit element in ``S_RANGE``,
-keeps the five transform-skip flags and fails with ``HDR_UNSUP`` when one
-of the other four is set. ``nel_hdr_pps`` reads
+keeps the five transform-skip flags and
+``persistent_rice_adaptation_enabled_flag``, and fails with ``HDR_UNSUP``
+when one of the other three is set. ``nel_hdr_pps`` reads
 ``log2_max_transform_skip_block_size_minus2`` in its own ``ue(v)`` state
 ``S_RANGE_TS``, only when ``transform_skip_enabled_flag`` is 1, and fails
 with ``HDR_PARAM`` above 3.

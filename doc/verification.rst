@@ -205,10 +205,11 @@ The model decodes the 4:2:2 and 4:4:4 streams of the ``natural``,
 is its own. As a check on the model, ``make_streams.py`` also reads
 ``chroma_format_idc`` and both bit depths from the SPS that each job's
 first slice refers to, and stops when a picture record gives other values.
-For the ``ts_tools``, ``ts_resend`` and ``ts_midpic`` sets it also stops
-when the transform-skip fields of a picture record differ from the values
-that the crafted SPS and PPS in force at the job's first slice set, or
-when a job has no picture record.
+For the ``ts_tools``, ``ts_resend``, ``ts_midpic``, ``rice`` and
+``rice_resend`` sets it also stops when the transform-skip fields or the
+``persistent_rice_adaptation_enabled_flag`` bit of a picture record differ
+from the values that the crafted SPS and PPS in force at the job's first
+slice set, or when a job has no picture record.
 
 .. list-table::
    :header-rows: 1
@@ -250,7 +251,10 @@ when a job has no picture record.
      - each rejection of the format range extensions (monochrome, separate
        colour planes, bit depths of 13 and 17, a PCM bit depth above the
        bit depth, each refused flag of the SPS range extension alone and
-       beside the five transform-skip flags, the SCC extensions, each
+       beside ``persistent_rice_adaptation_enabled_flag``,
+       ``cabac_bypass_alignment_enabled_flag`` beside the five
+       transform-skip flags with and without persistent Rice adaptation,
+       the SCC extensions, each
        refused tool of the PPS range extension, one of them beside a
        transform skip size, ``log2_max_transform_skip_block_size_minus2``
        of 4 and 31 (``HDR_PARAM``), ``init_qp_minus26`` of -51, a
@@ -271,14 +275,26 @@ when a job has no picture record.
        the earlier one in the same job, redefining the transform skip size
        or dropping the range extension, and (``ts_midpic``) sent between
        the two slice segments of the earlier picture
+   * - ``rice``
+     - ``persistent_rice_adaptation_enabled_flag`` alone in 4:2:0 and in
+       4:2:2 and 4:4:4 at every bit depth, beside each transform-skip
+       flag and beside all of them, and turned on and off at successive
+       IDR access units; the model's parse of this set is also compared
+       with ffmpeg's ``trace_headers``
+   * - ``rice_resend``
+     - the VPS, SPS and PPS of the next IDR picture sent after the last
+       slice segment of the earlier one in the same job, with the SPS
+       turning persistent Rice adaptation on or off
 
-The ``crafted``, ``syntax``, ``rext``, ``ts_tools`` and ``ts_resend``
-sets run a second time, and ``errors`` a third, with the window
+The ``crafted``, ``syntax``, ``rext``, ``ts_tools``, ``ts_resend``,
+``rice`` and ``rice_resend`` sets run a second time, and ``errors`` a third, with the window
 withholding its bytes in 60% (30% for ``errors``) of cycles, so that the
 parser also waits for bytes inside its elements.
 
 ``ts_resend`` and ``ts_midpic`` send a PPS again in the job of a picture,
-after its last slice segment and between its two segments. The picture keeps the sets that its first segment
+after its last slice segment and between its two segments, and
+``rice_resend`` sends the next picture's SPS after the last slice segment.
+The picture keeps the sets that its first segment
 activated, as the interface specification states, in the design and in
 the model.
 
