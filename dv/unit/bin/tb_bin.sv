@@ -469,6 +469,7 @@ module tb_bin;
   logic       copy_now;
   int         copy_kind;
   logic [3:0] source_nonzero;
+  logic       mismatch;
   logic [5:0] model_work           [         4];
   logic [5:0] model_wpp            [         4];
   logic [5:0] model_dep            [         4];
@@ -517,13 +518,15 @@ module tb_bin;
   assign stat_wr_value = wr_value_next;
 
   always @(posedge clk) begin
-    // Compare the working counters that the model knows
+    // Compare the working counters that the model knows, and count one check per event
+    mismatch = 1'b0;
     for (int i = 0; i < 4; i++) begin
       if (known_work[i] && stat_coeff[6*i+:6] !== model_work[i]) begin
         fail($sformatf("StatCoeff[%0d] %0d, expected %0d", i, stat_coeff[6*i+:6], model_work[i]));
+        mismatch = 1'b1;
       end
     end
-    if (event_last && known_work != 4'd0) stat_passed <= stat_passed + 1;
+    if (event_last && known_work != 4'd0 && !mismatch) stat_passed <= stat_passed + 1;
 
     // Count the cases that the checks must reach
     if (copy_now) begin
