@@ -37,7 +37,9 @@ coverage_off -file "*rtl/eng/nel_ade_lps.v" -lines 74
 
 // Storage operation decode: copy_en is raised only for the four save and load operations
 // copy_en comes only with a save or load operation, so another op never meets it: `default: begin`
-coverage_off -file "*rtl/eng/nel_ctx.v" -lines 72
+coverage_off -file "*rtl/eng/nel_ctx.v" -lines 86
+// The counter copy decodes the same operations, so another op never meets it: `default: begin`
+coverage_off -file "*rtl/eng/nel_ctx.v" -lines 111
 
 // Defensive defaults of state machines: every assignment of the state register names
 // one of its states and reset selects the idle state, so no other encoding is reachable
@@ -66,7 +68,7 @@ coverage_off -file "*rtl/hdr/nel_hdr_slice.v" -lines 468
 // The state register only holds its named states: `default: state_next = S_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_slice_tail.v" -lines 541
 // The state register only holds its named states: `default: state_next = S_IDLE;`
-coverage_off -file "*rtl/hdr/nel_hdr_sps.v" -lines 640
+coverage_off -file "*rtl/hdr/nel_hdr_sps.v" -lines 642
 // The state register only holds its named states: `default: state_next = L_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_sps_lt.v" -lines 120
 // The state register only holds its named states: `default: state_next = S_IDLE;`
