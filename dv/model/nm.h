@@ -298,6 +298,10 @@ typedef struct {
     uint64_t bins;
     int slices, ctus;
     int dispatched;
+    /* Rice parameter use: largest cRiceParam of a code, largest StatCoeff, and sub-blocks
+       whose first code starts above 4 */
+    int rice_max, stat_max;
+    uint64_t rice_high_starts;
 } job_t;
 
 /* Decoder state kept across access units */
@@ -331,6 +335,8 @@ typedef struct {
     uint8_t st[CTX_COUNT], mps[CTX_COUNT];
     uint8_t wpp_st[CTX_COUNT], wpp_mps[CTX_COUNT];
     uint8_t dep_st[CTX_COUNT], dep_mps[CTX_COUNT];
+    /* StatCoeff of persistent Rice adaptation, kept with each context set */
+    uint8_t stat[4], wpp_stat[4], dep_stat[4];
     int dep_valid;
     uint64_t bins;
     FILE *tr;
@@ -376,6 +382,10 @@ typedef struct {
        or more gets a 31-one prefix and a level whose low 32 bits are small */
     int wrap_level;
     int segment_ctus;
+    /* persistent_rice_adaptation_enabled_flag, or drawn from a generator of its own */
+    int persistent_rice, random_rice;
+    /* percentage of nonzero coefficients drawn from the large level range */
+    int large_levels;
 } encp_t;
 
 /* Rare syntax seen by the slice data walker, for cover points */

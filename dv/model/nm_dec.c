@@ -153,6 +153,7 @@ static void rec_picture(words_t *o, const sps_t *s, const pps_t *p, int nal_type
     put(&w[2], 40, 1, s->range_flags[RANGE_IMPLICIT_RDPCM]);
     put(&w[2], 41, 1, s->range_flags[RANGE_EXPLICIT_RDPCM]);
     put(&w[2], 42, 2, p->log2_max_ts_minus2);
+    put(&w[2], 44, 1, s->range_flags[RANGE_PERSISTENT_RICE]);
     put(&w[2], 46, 6, nal_type);
     put(&w[2], 52, 3, tid);
     put(&w[2], 55, 4, p->id & 15);
@@ -861,6 +862,11 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
     }
 
 done:
+    if (P) {
+        job->rice_max = P->rice_max;
+        job->stat_max = P->stat_max;
+        job->rice_high_starts = P->rice_high_starts;
+    }
     for (i = 0; i < nseg; i++) {
         free(segs[i].rbsp);
         free(segs[i].raw_pos);

@@ -82,7 +82,7 @@ static const struct {
     FIELD(range_ext),    FIELD(range_tool),   FIELD(separate_planes),
     FIELD(qp_delta_over), FIELD(ts_rotation), FIELD(ts_context), FIELD(implicit_rdpcm),
     FIELD(explicit_rdpcm), FIELD(intra_smoothing_off), FIELD(ts_max_log2),
-    FIELD(random_ts_tools),
+    FIELD(random_ts_tools), FIELD(persistent_rice), FIELD(random_rice), FIELD(large_levels),
 #undef FIELD
 };
 
@@ -247,4 +247,21 @@ long long nelmodel_job_word_bins(int j, int index)
     if (!p || index < 0 || (size_t)index >= p->ctu_bins.n)
         return -1;
     return (long long)p->ctu_bins.w[index];
+}
+
+/* Rice parameter use of job j: largest cRiceParam, largest StatCoeff, and sub-blocks whose
+   first code starts above 4; -1 past the last job */
+int nelmodel_job_rice_max(int j)
+{
+    return job_at(j) ? job_at(j)->rice_max : -1;
+}
+
+int nelmodel_job_stat_coeff_max(int j)
+{
+    return job_at(j) ? job_at(j)->stat_max : -1;
+}
+
+long long nelmodel_job_rice_starts_above4(int j)
+{
+    return job_at(j) ? (long long)job_at(j)->rice_high_starts : -1;
 }

@@ -156,12 +156,24 @@ static void randomize_ts_tools(encp_t *p)
         p->tq_bypass = 1;
 }
 
+/* Draw persistent Rice adaptation from a generator of its own, so a stream that draws it off
+   is the stream made without the draw. A stream that draws it on gets large levels in a
+   share of its coefficients half of the time, unless --large-levels sets the share. */
+static void randomize_rice(encp_t *p)
+{
+    uint64_t r = p->seed * 0xD1B54A32D192ED03ull + 0x632BE59BD9B4E019ull;
+    p->persistent_rice = rng_pct(&r, 50);
+    if (p->persistent_rice && !p->large_levels && rng_pct(&r, 50))
+        p->large_levels = rng_range(&r, 1, 40);
+}
+
 /* Main or Main 10, or the format range extensions profile with its constraint flags */
 static void gen_ptl(ptl_t *t, const encp_t *p)
 {
     int bitdepth = p->bitdepth > chroma_bitdepth(p) ? p->bitdepth : chroma_bitdepth(p);
     memset(t, 0, sizeof *t);
-    if (p->chroma == 1 && bitdepth <= 10 && !p->range_ext && !ts_tools(p)) {
+    if (p->chroma == 1 && bitdepth <= 10 && !p->range_ext && !ts_tools(p) &&
+        !p->persistent_rice) {
         t->profile_idc = bitdepth > 8 ? 2 : 1;
         t->compat = (1u << (31 - t->profile_idc)) | (bitdepth > 8 ? 0 : (1u << (31 - 2)));
     } else {
@@ -398,6 +410,11 @@ static void make_sps(sps_t *s, const encp_t *p, uint64_t *r)
         s->range_flags[RANGE_IMPLICIT_RDPCM] = p->implicit_rdpcm;
         s->range_flags[RANGE_EXPLICIT_RDPCM] = p->explicit_rdpcm;
         s->range_flags[RANGE_INTRA_SMOOTHING_OFF] = p->intra_smoothing_off;
+    }
+    if (p->persistent_rice) {
+        s->ext_present = 1;
+        s->ext_range = 1;
+        s->range_flags[RANGE_PERSISTENT_RICE] = 1;
     }
     sps_derive(s);
 }
@@ -688,6 +705,8 @@ int enc_stream(const encp_t *params, bytes_t *out)
         p.log2_max_tb = p.log2_ctb;
     if (p.random_ts_tools)
         randomize_ts_tools(&p);
+    if (p.random_rice)
+        randomize_rice(&p);
     pcm_top = p.log2_ctb < 5 ? p.log2_ctb : 5;
     if (p.width <= 0 || p.height <= 0 || (p.width % (1 << p.log2_min_cb)) ||
         (p.height % (1 << p.log2_min_cb)) || p.log2_min_tb >= p.log2_min_cb ||

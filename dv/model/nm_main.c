@@ -164,9 +164,11 @@ static int cmd_decode(int argc, char **argv)
         }
         if (summary)
             printf("job %zu error 0x%02x err_ctu 0x%08x bins %llu rec_bytes %zu slices %d ctus %d "
-                   "dispatched %d offset %zu length %zu\n",
+                   "dispatched %d offset %zu length %zu rice_max %d stat_coeff_max %d "
+                   "rice_starts_above4 %llu\n",
                    k, job.error, job.err_ctu, (unsigned long long)job.bins,
-                   (job.hdr.n + job.ctu.n) * 8, job.slices, job.ctus, job.dispatched, s, e - s);
+                   (job.hdr.n + job.ctu.n) * 8, job.slices, job.ctus, job.dispatched, s, e - s,
+                   job.rice_max, job.stat_max, (unsigned long long)job.rice_high_starts);
         if (job.error)
             fails++;
         job_free(&job);
@@ -309,6 +311,12 @@ static int cmd_encode(int argc, char **argv)
             p.ts_max_log2 = atoi(v), i++;
         else if (!strcmp(a, "--random-ts-tools"))
             p.random_ts_tools = 1;
+        else if (!strcmp(a, "--persistent-rice"))
+            p.persistent_rice = 1;
+        else if (!strcmp(a, "--random-rice"))
+            p.random_rice = 1;
+        else if (!strcmp(a, "--large-levels"))
+            p.large_levels = atoi(v), i++;
         else if (!strcmp(a, "--separate-planes"))
             p.separate_planes = 1;
         else if (!strcmp(a, "--qp-delta-value"))

@@ -25,6 +25,8 @@ struct pic_s {
     int qg_coded, qp_delta_val, tq_bypass;
     int last_rec_ctu;
     int err, err_ctu;
+    int rice_max, stat_max;
+    uint64_t rice_high_starts;
 
     /* decoder substreams */
     const uint8_t *rbsp;

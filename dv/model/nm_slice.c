@@ -137,6 +137,7 @@ static void ctx_init(pic_t *P)
         c->mps[i] = pre > 63;
         c->st[i] = (uint8_t)(c->mps[i] ? pre - 64 : 63 - pre);
     }
+    memset(c->stat, 0, sizeof c->stat);
 }
 
 static int init_type(const slice_t *sh)
@@ -171,16 +172,20 @@ static void op_store(pic_t *P, int save, int dep)
     if (save && dep) {
         memcpy(c->dep_st, c->st, CTX_COUNT);
         memcpy(c->dep_mps, c->mps, CTX_COUNT);
+        memcpy(c->dep_stat, c->stat, sizeof c->stat);
         c->dep_valid = 1;
     } else if (save) {
         memcpy(c->wpp_st, c->st, CTX_COUNT);
         memcpy(c->wpp_mps, c->mps, CTX_COUNT);
+        memcpy(c->wpp_stat, c->stat, sizeof c->stat);
     } else if (dep) {
         memcpy(c->st, c->dep_st, CTX_COUNT);
         memcpy(c->mps, c->dep_mps, CTX_COUNT);
+        memcpy(c->stat, c->dep_stat, sizeof c->stat);
     } else {
         memcpy(c->st, c->wpp_st, CTX_COUNT);
         memcpy(c->mps, c->wpp_mps, CTX_COUNT);
+        memcpy(c->stat, c->wpp_stat, sizeof c->stat);
     }
 }
 
@@ -623,6 +628,12 @@ static void gen_coeffs(pic_t *P, int log2, int scan, int32_t *coef)
                     mag = rng_range(P->rng, P->ep->escape_lo, P->ep->escape_hi);
                 else
                     mag = rng_range(P->rng, 32000, 32767);
+
+                /* Replace the level by a large one, for Rice parameters up to 14 */
+                if (P->ep->large_levels && rng_pct(P->rng, P->ep->large_levels))
+                    mag = P->ep->escape_hi
+                              ? rng_range(P->rng, P->ep->escape_lo, P->ep->escape_hi)
+                              : rng_range(P->rng, 24576, 32767);
                 coef[y * n + x] = rng_pct(P->rng, 50) ? -mag : mag;
             }
         }
@@ -650,10 +661,11 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int lower, in
     int n = 1 << log2;
     int ts_allowed = p->ts_enabled && !P->tq_bypass && log2 <= 2 + p->log2_max_ts_minus2;
     int ts_ctx = range[RANGE_TS_CONTEXT];
+    int persist = range[RANGE_PERSISTENT_RICE];
     int explicit_on = range[RANGE_EXPLICIT_RDPCM] && intra_mode < 0;
     int implicit_on = range[RANGE_IMPLICIT_RDPCM] && (intra_mode == 10 || intra_mode == 26);
     int32_t gen[1024], lvl[1024];
-    int ts = 0, rdpcm = 0, rdpcm_dir = 0, one_sig_ctx = 0, hide_off;
+    int ts = 0, rdpcm = 0, rdpcm_dir = 0, one_sig_ctx = 0, hide_off, sb_type;
     int last_x = 0, last_y = 0, px, py, sx = 0, sy = 0, i, k;
     int last_sb, last_pos, nsb_log2 = log2 - 2;
     uint8_t csbf[8][8];
@@ -701,6 +713,7 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int lower, in
         walk_stats.rdpcm_set += (uint64_t)rdpcm;
     }
     one_sig_ctx = ts_ctx && (ts || P->tq_bypass);
+    sb_type = 2 * (cidx == 0) + (ts || P->tq_bypass);
     hide_off = P->tq_bypass || (implicit_on && ts) || rdpcm;
 
     /* Last significant position prefixes and suffixes */
@@ -770,7 +783,8 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int lower, in
         int xs = scan_pos[nsb_log2][scan][i][0], ys = scan_pos[nsb_log2][scan][i][1];
         int infer_dc = 0, sig[16], g1[16], g2[16], sign[16], nsig = 0;
         int first_sig = 16, last_sig = -1, num_g1 = 0, last_g1 = -1, sign_hidden;
-        int ctx_set, g1ctx, num_sig = 0, sum_abs = 0, rice = 0, level_over = 0;
+        int ctx_set, g1ctx, num_sig = 0, sum_abs = 0, level_over = 0, first_code = 1;
+        int rice = persist ? P->cab.stat[sb_type] / 4 : 0;
         uint64_t run_start, code_start;
         int32_t abs_gen[16], sgn_gen[16];
         memset(sig, 0, sizeof sig);
@@ -935,6 +949,10 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int lower, in
                     }
                 }
                 code_start = P->cab.bins - run_start;
+                if (rice > P->rice_max)
+                    P->rice_max = rice;
+                if (first_code && rice > 4)
+                    P->rice_high_starts++;
                 while (bin_byp(P, pfx < want_ones)) {
                     pfx++;
                     if (!P->enc && 1 + rem_floor(pfx, rice) > 32768)
@@ -953,8 +971,20 @@ static void residual(pic_t *P, int x0, int y0, int log2, int cidx, int lower, in
                     rem = basev + s;
                     escape_count(code_start, P->cab.bins - run_start);
                 }
+
+                /* Update StatCoeff from the sub-block's first code */
+                if (persist && first_code) {
+                    uint8_t *stat = &P->cab.stat[sb_type];
+                    if (rem >= (3ll << (*stat / 4)))
+                        (*stat)++;
+                    else if (2 * rem < (1ll << (*stat / 4)) && *stat > 0)
+                        (*stat)--;
+                    if (*stat > P->stat_max)
+                        P->stat_max = *stat;
+                }
+                first_code = 0;
                 if (base + rem > 3 * (1 << rice))
-                    rice = MINI(rice + 1, 4);
+                    rice = persist ? rice + 1 : MINI(rice + 1, 4);
             }
             v = base + rem;
             if (p->sdh && sign_hidden)

@@ -112,7 +112,7 @@ check $? "cbf_cb and cbf_cr at trafoDepth 4 ($deep bins)"
 
 # A range extension tool other than the transform-skip tools fails the header
 # path with HDR_UNSUP
-for tool in 5 7 8 9 11 12 13 14; do
+for tool in 5 7 9 11 12 13 14; do
     f="$dir/rext/tool$tool.bin"
     rc=1
     if "$model" encode --seed $tool --chroma 3 --range-tool $tool -o "$f" 2>/dev/null; then
