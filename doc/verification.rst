@@ -531,24 +531,41 @@ and the record bin counts are checked with ``dv/scripts/record_bins.py``.
    * - 11 of those streams with one tool flag flipped in the SPS or PPS
      - fail or give other CTU records (for the rotation and smoothing flags,
        the same CTU records)
+   * - 46 fixed persistent Rice adaptation streams (three chroma formats,
+       8, 10 and 12 bits, intra and inter, wavefronts with dependent slice
+       segments, tiles, transform-skip tools, large levels) and 32
+       ``--random-rice`` seeds
+     - ffmpeg, header trace, round trip, record bin counts, record rules,
+       ffmpeg's pictures equal to those of the twin stream with the flag
+       written as 0, picture record bit 44 against the header trace, and the
+       summary's Rice parameter fields (cRiceParam 14 and ``StatCoeff`` 56
+       must be reached, ``dv/scripts/rice_records.py``)
    * - ``--range-tool`` streams, unsupported formats and bit depths, PPS
        transform-skip sizes above 32x32, ``CuQpDeltaVal`` just out of range
      - ``HDR_UNSUP``, ``HDR_PARAM`` and ``QP_DELTA`` where the interface
        specification gives them, and decoding without error for the six
-       transform-skip tools
+       transform-skip tools and persistent Rice adaptation
 
 The encoder and the decoder of the model share one syntax walker, so a rule
 that both apply wrongly passes the round trip and is found only by ffmpeg.
 ffmpeg reports few slips in the slice data by itself. It reports a
 ``CuQpDeltaVal`` out of range, which a slip soon produces, so the
-transform-skip streams all code ``cu_qp_delta``. The flipped-flag cases show
+transform-skip streams all code ``cu_qp_delta``. ffmpeg passes most wrong
+Rice parameters silently, so every persistent Rice stream is encoded a second
+time with ``--rice-twin``, which writes the flag as 0 and keeps every level,
+and ffmpeg must decode both to the same pictures. The flipped-flag cases show
 that the decoder reads each tool flag, which the round trip cannot show.
 ``make test_model_mutants`` plants 11 wrong transform-skip rules, one at a
 time, in copies of the model and requires ffmpeg to report at least one of
 the 90 fixed streams that each copy encodes. All 11 are found, the weakest
 (``explicit_rdpcm_dir_flag`` coded after every ``explicit_rdpcm_flag``) in one
 stream only, so a rule that the walker applies to few blocks can pass
-unseen.
+unseen. It also plants 9 wrong persistent Rice rules and requires, for each,
+a message from ffmpeg or pictures other than the twin's in at least one of
+18 large-level Rice streams. A copy that skips the ``StatCoeff`` load at a
+dependent slice segment cannot be found this way, because the walker's
+counters already hold the stored values when a dependent segment starts, so
+that rule is covered only by the RTL tests.
 
 Coverage
 ========

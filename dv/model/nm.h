@@ -384,6 +384,8 @@ typedef struct {
     int segment_ctus;
     /* persistent_rice_adaptation_enabled_flag, or drawn from a generator of its own */
     int persistent_rice, random_rice;
+    /* write that flag as 0, with the rest of the stream as drawn */
+    int rice_twin;
     /* percentage of nonzero coefficients drawn from the large level range */
     int large_levels;
 } encp_t;

@@ -414,7 +414,7 @@ static void make_sps(sps_t *s, const encp_t *p, uint64_t *r)
     if (p->persistent_rice) {
         s->ext_present = 1;
         s->ext_range = 1;
-        s->range_flags[RANGE_PERSISTENT_RICE] = 1;
+        s->range_flags[RANGE_PERSISTENT_RICE] = !p->rice_twin;
     }
     sps_derive(s);
 }

@@ -315,6 +315,8 @@ static int cmd_encode(int argc, char **argv)
             p.persistent_rice = 1;
         else if (!strcmp(a, "--random-rice"))
             p.random_rice = 1;
+        else if (!strcmp(a, "--rice-twin"))
+            p.rice_twin = 1;
         else if (!strcmp(a, "--large-levels"))
             p.large_levels = atoi(v), i++;
         else if (!strcmp(a, "--separate-planes"))

@@ -1,12 +1,17 @@
 #!/usr/bin/env python3
-# Transform-skip rules planted wrong in copies of the reference model, for ffmpeg to find
+# Transform-skip and Rice rules planted wrong in copies of the reference model, for ffmpeg to find
 #
 # Usage: model_mutants.py MODEL_DIR OUT_DIR [JOBS]
 # Each mutant is a copy of the model source with one rule of the transform-skip
-# tools changed in the shared walker, so its encoder and decoder agree with
-# each other and only ffmpeg can tell. Every mutant encodes the transform-skip
-# streams of test_model.sh, and it is killed when ffmpeg reports a message for
-# at least one of them. The run fails when a mutant survives or fails to build.
+# tools or of persistent Rice adaptation changed in the shared walker, so its
+# encoder and decoder agree with each other and only ffmpeg can tell. A
+# transform-skip mutant encodes the transform-skip streams of test_model.sh,
+# and it is killed when ffmpeg reports a message for at least one of them. A
+# Rice mutant encodes the large-level persistent Rice streams of test_model.sh,
+# and it is also killed when ffmpeg decodes a stream to other pictures than
+# the stream's twin with the flag written as 0 (--rice-twin), whose levels the
+# mutant codes with the rules of version 1. The run fails when a mutant
+# survives or fails to build.
 
 import os
 import shutil
@@ -51,6 +56,37 @@ MUTANTS = [
      "/* sig_coeff_flag, transform-skip context */ 111, 141,"),
 ]
 
+# Rules of persistent Rice adaptation, checked on the Rice streams
+RICE_MUTANTS = [
+    ("rice_not_cleared_at_init", "nm_slice.c",
+     "    memset(c->stat, 0, sizeof c->stat);\n",
+     ""),
+    ("rice_not_loaded_at_wpp", "nm_slice.c",
+     "        memcpy(c->stat, c->wpp_stat, sizeof c->stat);\n",
+     ""),
+    ("rice_raise_above_threshold", "nm_slice.c",
+     "if (rem >= (3ll << (*stat / 4)))",
+     "if (rem > (3ll << (*stat / 4)))"),
+    ("rice_lower_at_half", "nm_slice.c",
+     "else if (2 * rem < (1ll << (*stat / 4)) && *stat > 0)",
+     "else if (2 * rem <= (1ll << (*stat / 4)) && *stat > 0)"),
+    ("rice_update_every_code", "nm_slice.c",
+     "                first_code = 0;\n",
+     ""),
+    ("rice_capped_at_4", "nm_slice.c",
+     "rice = persist ? rice + 1 : MINI(rice + 1, 4);",
+     "rice = MINI(rice + 1, 4);"),
+    ("rice_bypass_not_counted", "nm_slice.c",
+     "sb_type = 2 * (cidx == 0) + (ts || P->tq_bypass);",
+     "sb_type = 2 * (cidx == 0) + ts;"),
+    ("rice_chroma_as_luma", "nm_slice.c",
+     "sb_type = 2 * (cidx == 0) + (ts || P->tq_bypass);",
+     "sb_type = 2 + (ts || P->tq_bypass);"),
+    ("rice_start_at_zero", "nm_slice.c",
+     "int rice = persist ? P->cab.stat[sb_type] / 4 : 0;",
+     "int rice = 0;"),
+]
+
 SOURCES = ["nm_tables.c", "nm_hdr.c", "nm_slice.c", "nm_dec.c", "nm_enc.c", "nm_main.c"]
 
 
@@ -75,6 +111,32 @@ def settings():
                                  % (chroma * 100 + depth, chroma, depth, extra, text)).split()
 
 
+def rice_settings():
+    """The large-level persistent Rice stream settings of test_model.sh"""
+    for chroma in (1, 2, 3):
+        for depth in (8, 12):
+            for kind in ("intra", "inter"):
+                extra = "--qp-delta --density 50" + (" --inter --frames 3" if kind == "inter" else "")
+                yield ("ts_c%d_b%d_%s" % (chroma, depth, kind),
+                       ("--seed %d --chroma %d --bitdepth %d --persistent-rice --large-levels 90 "
+                        "--tskip --bypass --ts-context --implicit-rdpcm --explicit-rdpcm "
+                        "--ts-max-log2 %d --wpp --slices 4 --dep-slices %s"
+                        % (chroma * 100 + depth + 1, chroma, depth, depth // 2 - 1, extra)).split())
+        yield ("tiles_c%d" % chroma,
+               ("--seed %d --chroma %d --persistent-rice --large-levels 50 --tiles 3 2 --slices 4 "
+                "--dep-slices --tskip --bypass --width 416 --height 256" % (chroma + 40, chroma)).split())
+        yield ("rows_c%d" % chroma,
+               ("--seed %d --chroma %d --bitdepth 10 --persistent-rice --large-levels 60 --tskip "
+                "--bypass --wpp --dep-slices --segment-ctus 5 --width 320 --height 192 --inter "
+                "--frames 2" % (chroma + 50, chroma)).split())
+
+
+def pictures(path):
+    """ffmpeg's MD5 of the decoded pictures"""
+    return subprocess.run(["ffmpeg", "-v", "error", "-i", path, "-f", "md5", "-"],
+                          capture_output=True, text=True).stdout.strip()
+
+
 def build(model_dir, folder, name, path, old, new):
     source = os.path.join(folder, name)
     shutil.rmtree(source, ignore_errors=True)
@@ -92,17 +154,25 @@ def build(model_dir, folder, name, path, old, new):
 
 def run(model_dir, folder, mutant):
     name, path, old, new = mutant
+    rice = mutant in RICE_MUTANTS
     binary, problem = build(model_dir, folder, name, path, old, new)
     if binary is None:
         return name, None, 0, problem
     flagged, total, first = 0, 0, ""
-    for stream, args in settings():
+    for stream, args in (rice_settings() if rice else settings()):
         total += 1
         out = os.path.join(folder, name, stream + ".bin")
         if subprocess.run([binary, "encode"] + args + ["-o", out], capture_output=True).returncode:
             continue
         message = subprocess.run(["ffmpeg", "-v", "error", "-err_detect", "explode", "-i", out, "-f", "null", "-"],
                                  capture_output=True, text=True).stderr.strip()
+        if not message and rice:
+            twin = os.path.join(folder, name, stream + ".twin.bin")
+            if subprocess.run([binary, "encode"] + args + ["--rice-twin", "-o", twin],
+                              capture_output=True).returncode:
+                continue
+            if pictures(out) != pictures(twin):
+                message = "pictures differ from the twin"
         if message:
             flagged += 1
             first = first or "%s: %s" % (stream, message.splitlines()[0])
@@ -117,8 +187,9 @@ def main(args):
     jobs = int(args[2]) if len(args) > 2 else 2
     os.makedirs(folder, exist_ok=True)
     killed = 0
+    mutants = MUTANTS + RICE_MUTANTS
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for name, flagged, total, note in pool.map(lambda m: run(model_dir, folder, m), MUTANTS):
+        for name, flagged, total, note in pool.map(lambda m: run(model_dir, folder, m), mutants):
             if flagged is None:
                 print("FAIL %s: not built (%s)" % (name, note))
             elif flagged:
@@ -127,9 +198,9 @@ def main(args):
             else:
                 print("FAIL %s survived: ffmpeg flags none of %d streams" % (name, total))
             sys.stdout.flush()
-    print("model_mutants: %d of %d mutants killed" % (killed, len(MUTANTS)))
-    print("%d passed, %d failed" % (killed, len(MUTANTS) - killed))
-    return 0 if killed == len(MUTANTS) else 1
+    print("model_mutants: %d of %d mutants killed" % (killed, len(mutants)))
+    print("%d passed, %d failed" % (killed, len(mutants) - killed))
+    return 0 if killed == len(mutants) else 1
 
 
 if __name__ == "__main__":

@@ -276,5 +276,93 @@ for setting in "--chroma 0" "--chroma 3 --separate-planes" "--bitdepth 13" "--bi
     check $rc "SPS with $setting rejected"
 done
 
+# Persistent Rice adaptation: ffmpeg must decode each stream to the pictures of its twin
+# with the flag written as 0, since ffmpeg is silent on many a misparsed level
+twin() {
+    folder=$1
+    name=$2
+    shift 2
+    if ! grep -q "persistent_rice_adaptation_enabled_flag = 1" "$folder/$name.headers"; then
+        echo "note $name drew persistent Rice adaptation off, so it is its own twin"
+        return
+    fi
+    rc=1
+    if "$model" encode "$@" --rice-twin -o "$folder/$name.twin.bin" 2>/dev/null; then
+        flagged=$(ffmpeg -v error -i "$folder/$name.bin" -f md5 - 2>&1)
+        plain=$(ffmpeg -v error -i "$folder/$name.twin.bin" -f md5 - 2>&1)
+        case $flagged in
+        MD5=*) [ "$flagged" = "$plain" ] && rc=0 ;;
+        esac
+    fi
+    check $rc "ffmpeg pictures of $name equal those of its twin"
+}
+rice() {
+    generated "$@"
+    twin "$@"
+}
+
+rm -rf "$dir/rice"
+mkdir -p "$dir/rice"
+echo "test_model: generated streams with persistent Rice adaptation"
+for chroma in 1 2 3; do
+    for depth in 8 10 12; do
+        max=$((depth / 2 - 1))
+        for kind in intra inter; do
+            extra="--qp-delta --density 50"
+            [ $kind = inter ] && extra="$extra --inter --frames 3"
+            # shellcheck disable=SC2086
+            rice "$dir/rice" "wpp_c${chroma}_b${depth}_$kind" --seed $((chroma * 100 + depth)) \
+                --chroma $chroma --bitdepth $depth --persistent-rice --escapes --large-levels 20 \
+                --wpp --slices 3 --dep-slices $extra
+            # shellcheck disable=SC2086
+            rice "$dir/rice" "ts_c${chroma}_b${depth}_$kind" --seed $((chroma * 100 + depth + 1)) \
+                --chroma $chroma --bitdepth $depth --persistent-rice --large-levels 90 --tskip \
+                --bypass --ts-context --implicit-rdpcm --explicit-rdpcm --ts-max-log2 $max \
+                --wpp --slices 4 --dep-slices $extra
+        done
+    done
+    rice "$dir/rice" "tiles_c$chroma" --seed $((chroma + 40)) --chroma $chroma --persistent-rice \
+        --large-levels 50 --tiles 3 2 --slices 4 --dep-slices --tskip --bypass --width 416 --height 256
+    rice "$dir/rice" "rows_c$chroma" --seed $((chroma + 50)) --chroma $chroma --bitdepth 10 \
+        --persistent-rice --large-levels 60 --tskip --bypass --wpp --dep-slices --segment-ctus 5 \
+        --width 320 --height 192 --inter --frames 2
+    rice "$dir/rice" "top_c$chroma" --seed $((chroma + 60)) --chroma $chroma --bitdepth 12 \
+        --persistent-rice --large-levels 100 --tskip --bypass --density 90 --width 256 --height 192
+done
+rice "$dir/rice" tool8 --seed 8 --chroma 3 --range-tool 8
+i=1
+while [ $i -le 24 ]; do
+    rice "$dir/rice" "random_format_seed$i" --seed $i --random-format --random-ts-tools --random-rice
+    i=$((i + 1))
+done
+i=1
+while [ $i -le 8 ]; do
+    rice "$dir/rice" "random_seed$i" --seed $i --random --random-rice
+    i=$((i + 1))
+done
+python3 "$here/rice_records.py" --require-high --require-top "$dir"/rice/*.hex >"$dir/rice_records.log" 2>&1
+check $? "picture record bit 44 and Rice parameter summaries (see $dir/rice_records.log)"
+python3 "$here/rext_records.py" "$dir"/rice/*.hex >"$dir/rice_rext_records.log" 2>&1
+check $? "format rules of the persistent Rice streams (see $dir/rice_rext_records.log)"
+
+# A flag drawn off leaves the stream as the options without --random-rice make it
+same=0
+for f in "$dir"/rice/random_*seed*.headers; do
+    grep -q "persistent_rice_adaptation_enabled_flag = 1" "$f" && continue
+    name=$(basename "${f%.headers}")
+    seed=${name##*seed}
+    case $name in
+    random_format_*) set -- --random-format --random-ts-tools ;;
+    *) set -- --random ;;
+    esac
+    rc=1
+    "$model" encode --seed "$seed" "$@" -o "$dir/rice/$name.plain.bin" 2>/dev/null &&
+        cmp -s "$dir/rice/$name.bin" "$dir/rice/$name.plain.bin" && rc=0
+    check $rc "$name keeps its bytes without --random-rice"
+    same=$((same + 1))
+done
+[ $same -gt 0 ]
+check $? "random Rice seeds that draw the flag off ($same)"
+
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
