@@ -73,11 +73,25 @@ $(RES_BUILD)/res_gen: $(RES_UNIT_DIR)/res_gen.c
 	@mkdir -p $(dir $@)
 	gcc -O2 -Wall -o $@.$$$$ $< && mv $@.$$$$ $@
 
+# test_res is split into parts that share the run folder and write files of their own names,
+# so that make -j and the coverage groups can run them side by side. Each run list belongs to
+# exactly one part, and test_res runs every part in the order below.
+RES_PARTS := gen gen_abort ts start model b2b
+
+# Close a part: count its runs for test_res
+res_part_done = echo "test_res_$(1): $$runs runs"; echo $$runs >$(1).runs; echo "$$runs passed, 0 failed"
+
 .PHONY: test_res
-test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
-	@echo "test_res: residual coding, generated blocks and model replay"
+test_res: $(addprefix test_res_,$(RES_PARTS))
+	@cd $(RES_BUILD)/main && runs=0; for part in $(RES_PARTS); do runs=$$((runs + $$(cat $$part.runs))); done; \
+	echo "test_res: $$runs runs in $(words $(RES_PARTS)) parts"; echo "$$runs passed, 0 failed"
+
+# Generated blocks
+.PHONY: test_res_gen
+test_res_gen: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
+	@echo "test_res_gen: residual coding, generated blocks"
 	@mkdir -p $(RES_BUILD)/main
-	@set -e; cd $(RES_BUILD)/main; runs=0; \
+	@set -e; cd $(RES_BUILD)/main; rm -f gen.runs; runs=0; \
 	for run in $(RES_GEN_RUNS); do \
 	  seed=$${run%%:*}; rest=$${run#*:}; count=$${rest%%:*}; rest=$${rest#*:}; \
 	  fire=$${rest%%:*}; afull=$${rest#*:}; \
@@ -87,6 +101,14 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	    >gen$$seed.log 2>&1 || { tail -20 gen$$seed.log; exit 1; }; \
 	  tail -1 gen$$seed.log; runs=$$((runs + 1)); \
 	done; \
+	$(call res_part_done,gen)
+
+# Generated blocks with injected aborts
+.PHONY: test_res_gen_abort
+test_res_gen_abort: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
+	@echo "test_res_gen_abort: residual coding, generated blocks with injected aborts"
+	@mkdir -p $(RES_BUILD)/main
+	@set -e; cd $(RES_BUILD)/main; rm -f gen_abort.runs; runs=0; \
 	for run in $(RES_GEN_ABORT_RUNS); do \
 	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; pct=$$5; \
 	  echo "test_res: generated seed $$seed, $$count blocks, $$pct% of good blocks aborted"; \
@@ -95,6 +117,14 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	    >gen$$seed.log 2>&1 || { tail -20 gen$$seed.log; exit 1; }; \
 	  grep '^res:' gen$$seed.log | tail -1; tail -1 gen$$seed.log; runs=$$((runs + 1)); \
 	done; \
+	$(call res_part_done,gen_abort)
+
+# Range-extension tools
+.PHONY: test_res_ts
+test_res_ts: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
+	@echo "test_res_ts: residual coding, generated blocks with the range-extension tools"
+	@mkdir -p $(RES_BUILD)/main
+	@set -e; cd $(RES_BUILD)/main; rm -f ts.runs; runs=0; \
 	for run in $(RES_TS_RUNS); do \
 	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; b2b=$$5; pct=$$6; \
 	  extra=; [ "$$b2b" = 0 ] || extra="+b2b_pct=$$b2b +field_noise"; [ "$$pct" = 0 ] || extra="$$extra +abort_pct=$$pct"; \
@@ -104,6 +134,14 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	    >ts$$seed.log 2>&1 || { tail -20 ts$$seed.log; exit 1; }; \
 	  grep '^res:' ts$$seed.log | tail -2; tail -1 ts$$seed.log; runs=$$((runs + 1)); \
 	done; \
+	$(call res_part_done,ts)
+
+# Held handoffs
+.PHONY: test_res_start
+test_res_start: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
+	@echo "test_res_start: residual coding, generated blocks with held handoffs"
+	@mkdir -p $(RES_BUILD)/main
+	@set -e; cd $(RES_BUILD)/main; rm -f start.runs; runs=0; \
 	for run in $(RES_START_RUNS); do \
 	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; hold=$$5; b2b=$$6; pct=$$7; mode=$$8; \
 	  extra=; [ "$$b2b" = 0 ] || extra="+b2b_pct=$$b2b +field_noise"; [ "$$pct" = 0 ] || extra="$$extra +abort_pct=$$pct"; \
@@ -113,6 +151,14 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	    >start$$seed.log 2>&1 || { tail -20 start$$seed.log; exit 1; }; \
 	  grep '^res: \(held\|handoffs\|[0-9]* blocks aborted\)' start$$seed.log; tail -1 start$$seed.log; runs=$$((runs + 1)); \
 	done; \
+	$(call res_part_done,start)
+
+# Model streams, then the same streams with back-to-back handoffs, then libx265 streams
+.PHONY: test_res_model
+test_res_model: $(RES_BUILD)/files.f $(NELMODEL)
+	@echo "test_res_model: residual coding, model streams and libx265 streams"
+	@mkdir -p $(RES_BUILD)/main
+	@set -e; cd $(RES_BUILD)/main; rm -f model.runs; runs=0; \
 	for run in $(RES_MODEL_RUNS); do \
 	  seed=$${run%%:*}; opts=$$(echo "$${run#*:}" | tr ',' ' '); \
 	  echo "test_res: model stream seed $$seed $$opts"; \
@@ -132,22 +178,6 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	  $(call sim_run,tb_res,../files.f,+trace=format$$seed.trace +records=format$$seed.hex +b2b_pct=$$b2b +field_noise,$$seed) \
 	    >format$$seed.log 2>&1 || { tail -20 format$$seed.log; exit 1; }; \
 	  tail -1 format$$seed.log; runs=$$((runs + 1)); \
-	done; \
-	for run in $(RES_B2B_RUNS); do \
-	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; b2b=$$5; \
-	  echo "test_res: back-to-back handoffs, generated seed $$seed, $$count blocks, $$b2b% in the tb_done cycle"; \
-	  ../res_gen $$seed $$count b2b$$seed.trace b2b$$seed.hex; \
-	  $(call sim_run,tb_res,../files.f,+trace=b2b$$seed.trace +records=b2b$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +b2b_pct=$$b2b +field_noise,$$seed) \
-	    >b2b$$seed.log 2>&1 || { tail -20 b2b$$seed.log; exit 1; }; \
-	  grep '^res: handoffs' b2b$$seed.log; tail -1 b2b$$seed.log; runs=$$((runs + 1)); \
-	done; \
-	for run in $(RES_B2B_ABORT_RUNS); do \
-	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; b2b=$$5; pct=$$6; \
-	  echo "test_res: back-to-back handoffs and aborts, generated seed $$seed, $$count blocks, $$b2b% in the tb_done cycle, $$pct% aborted"; \
-	  ../res_gen $$seed $$count b2b$$seed.trace b2b$$seed.hex; \
-	  $(call sim_run,tb_res,../files.f,+trace=b2b$$seed.trace +records=b2b$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +b2b_pct=$$b2b +field_noise +abort_pct=$$pct,$$seed) \
-	    >b2b$$seed.log 2>&1 || { tail -20 b2b$$seed.log; exit 1; }; \
-	  grep '^res:' b2b$$seed.log | tail -2; tail -1 b2b$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	for run in $(RES_MODEL_RUNS); do \
 	  seed=$${run%%:*}; \
@@ -170,7 +200,32 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	    >x265/$$name.log 2>&1 || { tail -20 x265/$$name.log; exit 1; }; \
 	  grep '^perf:' x265/$$name.log; tail -1 x265/$$name.log; runs=$$((runs + 1)); \
 	done; \
-	echo "test_res: $$runs runs"; echo "$$runs passed, 0 failed"
+	$(call res_part_done,model)
+
+# Back-to-back handoffs on generated blocks
+.PHONY: test_res_b2b
+test_res_b2b: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
+	@echo "test_res_b2b: residual coding, back-to-back handoffs on generated blocks"
+	@mkdir -p $(RES_BUILD)/main
+	@set -e; cd $(RES_BUILD)/main; rm -f b2b.runs; runs=0; \
+	for run in $(RES_B2B_RUNS); do \
+	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; b2b=$$5; \
+	  echo "test_res: back-to-back handoffs, generated seed $$seed, $$count blocks, $$b2b% in the tb_done cycle"; \
+	  ../res_gen $$seed $$count b2b$$seed.trace b2b$$seed.hex; \
+	  $(call sim_run,tb_res,../files.f,+trace=b2b$$seed.trace +records=b2b$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +b2b_pct=$$b2b +field_noise,$$seed) \
+	    >b2b$$seed.log 2>&1 || { tail -20 b2b$$seed.log; exit 1; }; \
+	  grep '^res: handoffs' b2b$$seed.log; tail -1 b2b$$seed.log; runs=$$((runs + 1)); \
+	done; \
+	for run in $(RES_B2B_ABORT_RUNS); do \
+	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; b2b=$$5; pct=$$6; \
+	  echo "test_res: back-to-back handoffs and aborts, generated seed $$seed, $$count blocks, $$b2b% in the tb_done cycle, $$pct% aborted"; \
+	  ../res_gen $$seed $$count b2b$$seed.trace b2b$$seed.hex; \
+	  $(call sim_run,tb_res,../files.f,+trace=b2b$$seed.trace +records=b2b$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +b2b_pct=$$b2b +field_noise +abort_pct=$$pct,$$seed) \
+	    >b2b$$seed.log 2>&1 || { tail -20 b2b$$seed.log; exit 1; }; \
+	  grep '^res:' b2b$$seed.log | tail -2; tail -1 b2b$$seed.log; runs=$$((runs + 1)); \
+	done; \
+	$(call res_part_done,b2b)
+
 
 UNIT_TESTS += test_res
 
@@ -231,11 +286,21 @@ RES_CLOSE_RUNS := 16:60:85:10:1:0 17:60:100:0:0:1 18:60:60:30:1:1 19:60:85:10:0:
 $(RES_BUILD)/abort.f: $(RES_ABORT_SOURCES) $(RES_HARNESS) $(RES_UNIT_DIR)/unit.mk
 	$(call res_filelist,$@,$(RES_ABORT_SOURCES))
 
+# test_res_abort runs its parts in the order below, and make -j or the coverage groups run them
+# side by side
+RES_ABORT_PARTS := escapes closes
+
 .PHONY: test_res_abort
-test_res_abort: $(RES_BUILD)/abort.f $(RES_BUILD)/res_gen
-	@echo "test_res_abort: residual coding, aborts around the close of sub-blocks"
+test_res_abort: $(addprefix test_res_abort_,$(RES_ABORT_PARTS))
+	@cd $(RES_BUILD)/abort && runs=0; for part in $(RES_ABORT_PARTS); do runs=$$((runs + $$(cat $$part.runs))); done; \
+	echo "test_res_abort: $$runs runs in $(words $(RES_ABORT_PARTS)) parts"; echo "$$runs passed, 0 failed"
+
+# Escape codes with an abort at every cycle of a window
+.PHONY: test_res_abort_escapes
+test_res_abort_escapes: $(RES_BUILD)/abort.f $(RES_BUILD)/res_gen
+	@echo "test_res_abort_escapes: residual coding, aborts around the close of sub-blocks with escape codes"
 	@mkdir -p $(RES_BUILD)/abort
-	@cd $(RES_BUILD) && pass=0; fail=0; \
+	@cd $(RES_BUILD) && rm -f abort/escapes.runs; pass=0; fail=0; \
 	for run in $(RES_ABORT_RUNS); do \
 	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; \
 	  overlap=$$5; halt=$$6; name=abort/s$$seed; \
@@ -246,6 +311,14 @@ test_res_abort: $(RES_BUILD)/abort.f $(RES_BUILD)/res_gen
 	    pass=$$((pass + 1)); grep -E '^res_abort: ([0-9]+ blocks, [0-9]+ coded sub-blocks, [0-9]+ runs|aborts)' $$name.log; tail -1 $$name.log; \
 	  else fail=$$((fail + 1)); echo "test_res_abort: seed $$seed failed"; grep -m 10 FAIL $$name.log; tail -2 $$name.log; fi; \
 	done; \
+	echo $$pass >abort/escapes.runs; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+# Read errors in the closing cycle
+.PHONY: test_res_abort_closes
+test_res_abort_closes: $(RES_BUILD)/abort.f $(RES_BUILD)/res_gen
+	@echo "test_res_abort_closes: residual coding, read errors in the closing cycle"
+	@mkdir -p $(RES_BUILD)/abort
+	@cd $(RES_BUILD) && rm -f abort/closes.runs; pass=0; fail=0; \
 	for run in $(RES_CLOSE_RUNS); do \
 	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; \
 	  overlap=$$5; late=$$6; mode=$${7:-closes}; name=abort/s$$seed; \
@@ -257,7 +330,7 @@ test_res_abort: $(RES_BUILD)/abort.f $(RES_BUILD)/res_gen
 	    pass=$$((pass + 1)); grep '^res_abort:' $$name.log | tail -3; tail -1 $$name.log; \
 	  else fail=$$((fail + 1)); echo "test_res_abort: seed $$seed failed"; grep -m 10 FAIL $$name.log; tail -4 $$name.log; fi; \
 	done; \
-	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	echo $$pass >abort/closes.runs; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
 UNIT_TESTS += test_res_abort
 
