@@ -12,22 +12,29 @@ COV_SIM        := $(COV_PYTHON) $(ROOT)/$(COV_DIR)/vlsim.py
 
 # Test groups: tests that share a build folder run in order within one group.
 # The longest groups come first so that they start first. The residual tests
-# keep their runs in folders of their own, so each is a group.
+# and the parts of test_res and test_res_abort write files of their own names,
+# so each is a group.
 COV_GROUPS ?= \
-  ctu:test_ctu,test_ctu_errors,test_ctu_random,test_ctu_x265 \
   top:test_top \
   eng_model:test_eng_model \
-  res:test_res \
-  res_abort:test_res_abort \
-  res_random:test_res_random \
-  res_wrap:test_res_wrap \
+  res_abort_escapes:test_res_abort_escapes \
+  res_abort_closes:test_res_abort_closes \
   hdr:test_hdr \
-  bin:test_bin \
+  res_gen:test_res_gen \
+  res_ts:test_res_ts \
+  res_b2b:test_res_b2b \
+  res_start:test_res_start \
+  ctu:test_ctu,test_ctu_errors,test_ctu_random,test_ctu_x265 \
   nal:test_nal \
-  fetch:test_fetch \
   out:test_out \
+  fetch:test_fetch \
+  bin:test_bin \
+  res_gen_abort:test_res_gen_abort \
   eng:test_eng \
   sched:test_sched \
+  res_wrap:test_res_wrap \
+  res_random:test_res_random \
+  res_model:test_res_model \
   csr:test_csr
 COV_GROUP_NAMES := $(foreach g,$(COV_GROUPS),$(firstword $(subst :, ,$(g))))
 cov_group_tests = $(subst $(comma), ,$(word 2,$(subst :, ,$(filter $(1):%,$(COV_GROUPS)))))
