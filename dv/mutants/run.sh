@@ -198,7 +198,12 @@ while IFS=$'\t' read -r id class file line operator old new test; do
     skipped+=("$id")
     continue
   fi
-  rows+=("$id" "$file" "$line" "$operator" "$old" "$new" "$test")
+  # Queue the rows of equivalent.tsv first, because each runs its whole test and then a proof
+  if awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$root/dv/mutants/equivalent.tsv"; then
+    rows=("$id" "$file" "$line" "$operator" "$old" "$new" "$test" "${rows[@]}")
+  else
+    rows+=("$id" "$file" "$line" "$operator" "$old" "$new" "$test")
+  fi
 done <"$table"
 selected=$((${#rows[@]} / 7 + ${#skipped[@]}))
 if [ "$selected" -eq 0 ]; then
