@@ -41,20 +41,33 @@ run_check elab make --no-print-directory elab BUILD="$build"
 # Build shared prerequisites once, then run the tests in parallel
 echo "ci: tests"
 tests=$(make --no-print-directory -s print-tests)
-make --no-print-directory -s BUILD="$build" model test_prereqs >"$log_dir/model-build.log" 2>&1 || {
+make --no-print-directory -s -j"$jobs" BUILD="$build" model test_prereqs >"$log_dir/model-build.log" 2>&1 || {
   echo "ci: the reference model or the shared test inputs do not build"
   tail -n 20 "$log_dir/model-build.log"
   failed=$((failed + 1))
 }
+# Keep going past a failing part of a test, so that every run of it is reported
 printf '%s\n' $tests | xargs -P "$jobs" -I{} sh -c \
-  'make --no-print-directory BUILD="$1" {} >"$2/{}.run.log" 2>&1; echo $? >"$2/{}.rc"' _ "$build" "$log_dir"
+  'make --no-print-directory -k BUILD="$1" {} >"$2/{}.run.log" 2>&1; echo $? >"$2/{}.rc"' _ "$build" "$log_dir"
 for test in $tests; do
   run_check "$test" sh -c 'cat "$1.run.log"; exit "$(cat "$1.rc")"' _ "$log_dir/$test"
 done
 
-echo "ci: mutants"
+# Start the proofs beside the mutants, which leave cores idle while their last rows finish
+echo "ci: mutants and formal"
+(
+  start=$SECONDS
+  make --no-print-directory -j"$jobs" formal BUILD="$build" >"$log_dir/formal.run.log" 2>&1
+  status=$?
+  echo "ci: formal finished beside the mutants in $((SECONDS - start)) s"
+  exit $status
+) &
+formal_pid=$!
 run_check mutants env BUILD="$build" MUTANT_TESTS="$(make --no-print-directory -s print-mutant-tests)" \
   JOBS="$jobs" dv/mutants/run.sh
+formal_status=0
+wait "$formal_pid" || formal_status=$?
+run_check formal sh -c 'cat "$1"; exit "$2"' _ "$log_dir/formal.run.log" "$formal_status"
 
 echo "ci: tests that fail against the design today"
 if [ -n "$(make --no-print-directory -s print-top-known)" ]; then
@@ -62,9 +75,6 @@ if [ -n "$(make --no-print-directory -s print-top-known)" ]; then
 else
   echo "ci: test_top_known skipped, because no top-level test is listed as failing"
 fi
-
-echo "ci: formal"
-run_check formal make --no-print-directory -j"$jobs" formal BUILD="$build"
 
 echo "ci: coverage"
 # Bound the coverage run so a stuck build cannot hold CI past its own limit
