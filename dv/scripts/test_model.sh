@@ -5,6 +5,7 @@
 model=${1:?usage: test_model.sh NELMODEL BUILD_DIR [SEEDS]}
 dir=${2:?usage: test_model.sh NELMODEL BUILD_DIR [SEEDS]}
 seeds=${3:-40}
+jobs=${MODEL_JOBS:-4}
 here=$(cd "$(dirname "$0")" && pwd)
 passed=0
 failed=0
@@ -74,12 +75,36 @@ generated() {
     check $? "headers $name"
 }
 
+# Run generated in the background, MODEL_JOBS at a time, with its checks in a file of
+# its own that ends in a line "done"
+started=0
+spawn() {
+    { generated "$@"; echo done; } >"$1/$2.checks" 2>&1 &
+    started=$((started + 1))
+    [ $((started % jobs)) -ne 0 ] || wait
+}
+
+# Wait for every stream of a folder and count its checks, and fail a stream whose
+# checks stop short
+collect() {
+    wait
+    for f in "$1"/*.checks; do
+        [ -f "$f" ] || continue
+        grep -v '^done$' "$f"
+        passed=$((passed + $(grep -c '^pass ' "$f")))
+        failed=$((failed + $(grep -c '^FAIL ' "$f")))
+        tail -n 1 "$f" | grep -qx done || check 1 "checks of $(basename "$f" .checks) finished"
+    done
+}
+
 mkdir -p "$dir/gen"
+rm -f "$dir"/gen/*.checks
 i=1
 while [ $i -le "$seeds" ]; do
-    generated "$dir/gen" "seed$i" --seed $i --random
+    spawn "$dir/gen" "seed$i" --seed $i --random
     i=$((i + 1))
 done
+collect "$dir/gen"
 
 # Generated 4:2:2 and 4:4:4 streams: random formats and bit depths, and fixed
 # settings for the cases a random draw reaches rarely
@@ -88,20 +113,21 @@ mkdir -p "$dir/rext"
 echo "test_model: generated 4:2:2 and 4:4:4 streams"
 i=1
 while [ $i -le "$seeds" ]; do
-    generated "$dir/rext" "format_seed$i" --seed $i --random-format
+    spawn "$dir/rext" "format_seed$i" --seed $i --random-format
     i=$((i + 1))
 done
 for chroma in 2 3; do
     for depth in 8 10 12; do
-        generated "$dir/rext" "deep_c${chroma}_b$depth" --seed $depth --chroma $chroma --bitdepth $depth \
+        spawn "$dir/rext" "deep_c${chroma}_b$depth" --seed $depth --chroma $chroma --bitdepth $depth \
             --ctb 64 --min-cb 3 --min-tb 2 --max-tb 5 --depth-intra 4 --depth-inter 4 \
             --width 448 --height 256 --inter --frames 2
-        generated "$dir/rext" "pcm_c${chroma}_b$depth" --seed $depth --chroma $chroma --bitdepth $depth --pcm \
+        spawn "$dir/rext" "pcm_c${chroma}_b$depth" --seed $depth --chroma $chroma --bitdepth $depth --pcm \
             --pcm-sizes 3 5 --tskip --range-ext
-        generated "$dir/rext" "qp_c${chroma}_b$depth" --seed $depth --chroma $chroma --bitdepth $depth \
+        spawn "$dir/rext" "qp_c${chroma}_b$depth" --seed $depth --chroma $chroma --bitdepth $depth \
             --qp-delta --qp $((8 - 6 * (depth - 8))) --slices 3 --wpp
     done
 done
+collect "$dir/rext"
 python3 "$here/rext_records.py" --require all "$dir"/rext/*.hex >"$dir/rext_records.log" 2>&1
 check $? "4:2:2 and 4:4:4 records and cover points of generated streams (see $dir/rext_records.log)"
 
@@ -162,7 +188,7 @@ for chroma in 1 2 3; do
                     --intra-smoothing-off --ts-max-log2 $max --bypass" ;;
                 esac
                 # shellcheck disable=SC2086
-                generated "$dir/ts" "${tool}_c${chroma}_b${depth}_$kind" --seed $((chroma * 100 + depth)) \
+                spawn "$dir/ts" "${tool}_c${chroma}_b${depth}_$kind" --seed $((chroma * 100 + depth)) \
                     --chroma $chroma --bitdepth $depth $extra $tools
             done
         done
@@ -172,14 +198,15 @@ done
 # Transform-skip tools drawn from the seed, over random formats and the Main draws
 i=1
 while [ $i -le 24 ]; do
-    generated "$dir/ts" "random_format_seed$i" --seed $i --random-format --random-ts-tools
+    spawn "$dir/ts" "random_format_seed$i" --seed $i --random-format --random-ts-tools
     i=$((i + 1))
 done
 i=1
 while [ $i -le 8 ]; do
-    generated "$dir/ts" "random_seed$i" --seed $i --random --random-ts-tools
+    spawn "$dir/ts" "random_seed$i" --seed $i --random --random-ts-tools
     i=$((i + 1))
 done
+collect "$dir/ts"
 python3 "$here/ts_records.py" --headers-of --lib "$(dirname "$model")/libnelmodel.so" --require \
     "$dir"/ts/*.hex >"$dir/ts_records.log" 2>&1
 check $? "transform-skip fields, RDPCM bits and cover points of generated streams (see $dir/ts_records.log)"
