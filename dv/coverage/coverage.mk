@@ -52,8 +52,9 @@ coverage:
 	echo "coverage: building the reference model"; \
 	$(MAKE) --no-print-directory BUILD=$(COV_WORK) model >$(COV_BUILD)/logs/model.log 2>&1 || \
 	  { tail -n 20 $(COV_BUILD)/logs/model.log; echo "0 passed, 1 failed"; exit 1; }; \
-	$(MAKE) --no-print-directory BUILD=$(COV_WORK) $(foreach b,$(COV_TOP_BUILDS),$(COV_WORK)/tb/$(b)/tb.f) \
-	  >>$(COV_BUILD)/logs/model.log 2>&1; \
+	echo "coverage: making the shared test inputs, $(COV_JOBS) at a time"; \
+	$(MAKE) --no-print-directory -k -j$(COV_JOBS) BUILD=$(COV_WORK) test_prereqs \
+	  $(foreach b,$(COV_TOP_BUILDS),$(COV_WORK)/tb/$(b)/tb.f) >>$(COV_BUILD)/logs/model.log 2>&1; \
 	echo "coverage: running $(words $(COV_GROUP_NAMES)) test groups in Verilator, $(COV_JOBS) at a time"; \
 	$(MAKE) --no-print-directory -k -j$(COV_JOBS) $(addprefix cov_build_,$(COV_TOP_BUILDS)) \
 	  $(addprefix cov_group_,$(COV_GROUP_NAMES)); \

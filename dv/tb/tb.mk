@@ -390,3 +390,7 @@ cov_top: $(TOP_COV_DIR)/Vnel_tb $(foreach t,$(TOP_COV_TESTS),$(call top_manifest
 
 # The coverage build is the small one
 TOP_COV_TESTS := $(filter-out random_large ts_tools_large,$(TOP_COV_TESTS))
+
+# Make the stream sets of test_top with the other shared test inputs, so that make -j test_prereqs
+# makes them side by side instead of test_top making them one after another
+TEST_PREREQS += $(TOP_PREREQS)
