@@ -570,8 +570,11 @@ line fails the run, as in the simulator, and so does a run longer than
 ``COV_RUN_LIMIT`` seconds of wall-clock time (600). Tests that share a build folder run in
 order within their group, the two top-level builds are made first, and the
 groups run in parallel (``COV_JOBS``, by default the number of cores).
-The four residual unit tests keep their runs in folders of their own, so
-each of them is a group. To run some groups alone, set ``COV_GROUPS`` to
+The residual unit tests and the parts of ``test_res`` and
+``test_res_abort`` (see Continuous integration) write files of their own
+names, so each of them is a group. The shared test inputs (``make -j
+test_prereqs``, with the stream sets of ``test_top``) are made before the
+groups start. To run some groups alone, set ``COV_GROUPS`` to
 them and ``COV_TOP_BUILDS`` to nothing when ``test_top`` is not among them.
 
 ``dv/coverage/report.py`` merges the data files with
@@ -654,7 +657,8 @@ Results
 The last run of ``make coverage`` was part of a ``make ci`` run at revision
 ``426c528`` on eight cores, and took 31 minutes with the default settings.
 Its longest group was ``test_res``, whose 51 runs took 1,817 s in
-Verilator beside the other groups. Every test passed in Verilator. The
+Verilator beside the other groups, before the test was split into the
+parts given under Continuous integration. Every test passed in Verilator. The
 report of that run failed on one exclusion of ``nel_hdr_pwt.v`` whose line
 had moved, and it passed once the exclusion named the new line (``make
 coverage_report`` on the same data). Every cover point of the test plan was
@@ -850,3 +854,136 @@ because the residual unit test let S2 fire in every ``tb_valid`` cycle and
 so never entered ``P_START``. Four new ``test_res`` runs hold the handoff
 there on a share of the blocks, and M46 is killed by them.
 
+Continuous integration
+======================
+
+``make ci`` is the test command of the README. It runs the steps below in
+order and ends with one summary line. ``JOBS`` sets how many jobs a step
+runs at a time, by default the number of cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - what runs
+   * - lint and elab
+     - ``make lint`` and ``make elab``
+   * - shared test inputs
+     - ``make -j test_prereqs``: the reference model, the file lists, the
+       stream sets of ``test_top`` and the streams of the engine test
+   * - tests
+     - every target of ``make test``, ``JOBS`` at a time, each with
+       ``make -k`` so that a failing part of a test does not stop its
+       other parts
+   * - mutants and formal
+     - ``dv/mutants/run.sh`` on the rows of ``MUTANT_TESTS``, and
+       ``make -j formal`` beside it
+   * - known failures
+     - ``make test_top_known`` when ``TOP_KNOWN`` names a test
+   * - coverage
+     - ``make coverage``, stopped after 4,500 s
+
+The proofs run beside the mutants because the last rows of the mutant table
+leave cores idle. The rows of ``dv/mutants/equivalent.tsv`` are queued first,
+since each runs its whole test and then a proof. ``make test_model`` checks
+its generated streams ``MODEL_JOBS`` at a time (4 by default), each into
+files of its own, and counts their checks as before.
+
+Parts of the residual tests
+---------------------------
+
+``test_res`` and ``test_res_abort`` are split into parts, and each part is
+a make target and a coverage group of its own. ``make test_res`` runs the
+parts of ``RES_PARTS`` one after another and adds up their runs, and
+``make -j3 test_res`` runs them side by side. The same holds for
+``RES_ABORT_PARTS``. The parts share the run folder (``build/res/main`` or
+``build/res/abort``), and every run keeps its file names, seed and
+plusargs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - runs
+   * - ``test_res_gen``
+     - ``RES_GEN_RUNS``
+   * - ``test_res_gen_abort``
+     - ``RES_GEN_ABORT_RUNS``
+   * - ``test_res_ts``
+     - ``RES_TS_RUNS``
+   * - ``test_res_start``
+     - ``RES_START_RUNS``
+   * - ``test_res_model``
+     - ``RES_MODEL_RUNS``, ``RES_FORMAT_RUNS``, the model streams again
+       with ``RES_B2B_MODEL_PCT``, and ``RES_X265``
+   * - ``test_res_b2b``
+     - ``RES_B2B_RUNS`` and ``RES_B2B_ABORT_RUNS``
+   * - ``test_res_abort_escapes``
+     - ``RES_ABORT_RUNS``
+   * - ``test_res_abort_closes``
+     - ``RES_CLOSE_RUNS``
+
+A new run list goes into the recipe of exactly one part. A new part needs
+its target, its name in ``RES_PARTS`` or ``RES_ABORT_PARTS``, and a group in
+``COV_GROUPS`` of ``dv/coverage/coverage.mk``, placed by its length so that
+the longest groups start first.
+
+Run time
+--------
+
+The last full ``make ci`` before this arrangement (revision ``426c528``,
+eight cores) took 3,596 s. Its steps ran one after another: lint and elab
+in 44 s, the shared test inputs in 31 s, the tests in 905 s, the mutants
+in 589 s, the proofs in 187 s and the coverage in 1,840 s. The tests
+waited on ``test_top``, which made its stream sets one after another for
+about 250 s, and on ``test_model`` (812 s). The coverage waited on its
+``test_res`` group (1,816 s), while ``test_res_abort`` took 1,180 s,
+``test_top`` 1,011 s and ``test_eng_model`` 973 s.
+
+The parts were timed as coverage groups after the coverage builds, three
+at a time (``make -j3 cov_group_res_gen ... COV_JOBS=3 COV_BUILD_JOBS=2``)
+on a machine shared with other work, with a load average between 7 and 17
+on its eight cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - coverage group
+     - time
+   * - ``res_gen`` (with the ``tb_res`` build)
+     - 406 s
+   * - ``res_gen_abort``
+     - 198 s
+   * - ``res_ts``
+     - 426 s
+   * - ``res_start``
+     - 397 s
+   * - ``res_model``
+     - 133 s
+   * - ``res_b2b``
+     - 488 s
+   * - ``res_abort_escapes`` (with the ``tb_res_abort`` builds)
+     - 517 s
+   * - ``res_abort_closes``
+     - 745 s
+
+The eight groups took 1,142 s together, and their sum of 3,310 s compares
+with the 2,996 s that ``test_res`` and ``test_res_abort`` took in the last
+full run. The longest part is now shorter than ``test_top``, so the
+coverage step waits on ``test_eng_model`` and on the total work of its
+groups, about 920 s per core by the group times of the last full run.
+``make test_model`` took 336 s with ``MODEL_JOBS=2`` beside 487 s for the
+previous script on the same load, with the same 1,156 checks and the same
+records. ``make test_prereqs`` took 187 s alone and 104 s with ``-j2``,
+and made the same 1,419 files.
+
+From these figures, and not from a full run, ``make ci`` is estimated at
+about 42 minutes on eight cores: 44 s for lint and elab, about 60 s for the
+shared test inputs, about 700 s for the tests (the suite of ``test_top``
+once its stream sets are made), about 640 s for the mutants with the proofs
+beside them (about 3,800 s of mutant rows and 1,150 s of proofs over eight
+cores), and about 1,050 s for the coverage. That is above the half hour
+that CI aims at. A previous ``make ci`` of 51 minutes used 268 minutes of
+processor time, which is 33.5 minutes spread over eight cores, so the
+present checks cannot finish in half an hour on eight cores, however they
+are arranged.
