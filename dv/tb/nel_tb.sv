@@ -104,6 +104,9 @@ module nel_tb;
   // bins unhit
   nel_ts_cov_pkg::nel_ts_cover ts_cover = new();
 
+  // Persistent Rice cover points, made at the start for the same reason
+  nel_rice_cov_pkg::nel_rice_cover rice_cover = new();
+
   // Engine counters and completion totals summed over the parts of a set
   longint unsigned set_busy, set_bins, set_pf_stall, set_fd_stall, set_rc_stall;
   longint unsigned set_cpl_bins, set_cpl_cycles, set_rec_bytes;
@@ -553,12 +556,32 @@ module nel_tb;
           "every picture and segment start has its first bin, %0d faults", faults));
   endtask
 
-  // Sample the transform-skip cover points from the records the block wrote, then drop the copies
+  // Sample the transform-skip and Rice cover points from the records the block wrote, then drop
+  // the copies
   function automatic void sample_ts(ref nel_job jobs[$]);
     foreach (jobs[i]) begin
       if (jobs[i].got_words.size() == 0) continue;
-      ts_cover.sample_job(jobs[i].got_words);
+      if (nel_ts_cov_pkg::nel_ts_cover::wants(jobs[i].got_words))
+        ts_cover.sample_job(jobs[i].got_words);
+      rice_cover.sample_job(jobs[i].got_words, jobs[i].rice_stats);
       jobs[i].got_words.delete();
+    end
+  endfunction
+
+  // Give every job of a random stream the model's Rice walker counts of its decode
+  function automatic void take_rice_walk(ref nel_job jobs[$]);
+    string names[$] = '{
+        nel_rice_cov_pkg::RICE_MAX,
+        nel_rice_cov_pkg::STAT_MAX,
+        nel_rice_cov_pkg::RICE_ABOVE4,
+        nel_rice_cov_pkg::STAT_WPP,
+        nel_rice_cov_pkg::STAT_DEP
+    };
+    for (int k = 0; k < 4; k++) names.push_back($sformatf("%s%0d", nel_rice_cov_pkg::STAT_MOVED, k));
+    foreach (names[n]) begin
+      longint value = nelmodel_walk_count(names[n]);
+      check(value >= 0, $sformatf("model counts %s", names[n]));
+      foreach (jobs[i]) jobs[i].rice_stats[names[n]] = value;
     end
   endfunction
 
@@ -641,6 +664,7 @@ module nel_tb;
     int unsigned inter = 0;
     int unsigned format = 0;
     int unsigned ts_tools = 0;
+    int unsigned rice = 0;
     int unsigned batch_size = 1;
     int unsigned damage_percent = 0;
     int unsigned read_error_percent = 0;
@@ -657,6 +681,7 @@ module nel_tb;
     void'($value$plusargs("RANDOM_INTER=%d", inter));
     void'($value$plusargs("RANDOM_FORMAT=%d", format));
     void'($value$plusargs("RANDOM_TS=%d", ts_tools));
+    void'($value$plusargs("RANDOM_RICE=%d", rice));
     void'($value$plusargs("RANDOM_BATCH=%d", batch_size));
     void'($value$plusargs("RANDOM_DAMAGE=%d", damage_percent));
     void'($value$plusargs("RANDOM_READ_ERRORS=%d", read_error_percent));
@@ -671,6 +696,7 @@ module nel_tb;
     params.inter_mode = inter != 0;
     params.format_mode = format != 0;
     params.ts_tools_mode = ts_tools != 0;
+    params.rice_mode = rice != 0;
     if (batch_size == 0) batch_size = 1;
     for (int k = 0; k < count; k++) begin
       nel_job jobs[$];
@@ -771,6 +797,7 @@ module nel_tb;
       // Sample the options, the escape codes and every record the block must write
       if (stream_file == "") stream_cover.sample_options(params);
       stream_cover.sample_walk();
+      if (params.rice_mode) take_rice_walk(jobs);
       foreach (jobs[i]) stream_cover.sample_job(jobs[i], mem);
       foreach (jobs[i]) stream_cover.sample_formats(jobs[i], params.format_mode);
       foreach (jobs[i]) streams.place(jobs[i]);
@@ -1190,6 +1217,8 @@ module nel_tb;
 
     if (ts_cover.pictures > 0)
       $display("test %s: transform-skip tools at the ports: %s", test_name, ts_cover.summary());
+    if (rice_cover.pictures > 0)
+      $display("test %s: persistent Rice at the ports: %s", test_name, rice_cover.summary());
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) $fatal(1, "test %s failed", test_name);
     $finish;

@@ -169,6 +169,9 @@ package nel_tb_pkg;
     logic            [63:0] got_words     [$];
     bit                     words_match;
 
+    // Persistent Rice figures of the model for this job, by summary field or walker count name
+    longint                 rice_stats    [string];
+
     function nel_job copy();
       nel_job other = new();
       other.bs_addr = bs_addr;
@@ -184,6 +187,7 @@ package nel_tb_pkg;
       other.exp_bin_count = exp_bin_count;
       other.exp_rec_bytes = exp_rec_bytes;
       other.exp_dates = exp_dates;
+      other.rice_stats = rice_stats;
       other.rec_short = rec_short;
       other.rec_exact = rec_exact;
       other.write_error = write_error;
@@ -710,6 +714,26 @@ package nel_tb_pkg;
       return 1;
     endfunction
 
+    // Every name and value pair after the job number of a summary line
+    static function void summary_fields(string line, ref longint stats[string]);
+      string words[$];
+      string word = "";
+      for (int i = 0; i <= line.len(); i++) begin
+        if (i == line.len() || line[i] == " " || line[i] == "\t" || line[i] == "\n") begin
+          if (word.len() > 0) words.push_back(word);
+          word = "";
+        end else begin
+          word = {word, line.substr(i, i)};
+        end
+      end
+      for (int i = 2; i + 1 < words.size(); i += 2) begin
+        string value = words[i+1];
+        if (value.len() > 2 && value.substr(0, 1) == "0x")
+          stats[words[i]] = value.substr(2, value.len() - 1).atohex();
+        else stats[words[i]] = value.atoi();
+      end
+    endfunction
+
     // Expected completions, from the model's summary lines
     static function bit load_summary(string path, nel_job jobs[$]);
       int fd;
@@ -730,6 +754,7 @@ package nel_tb_pkg;
                 bin_count,
                 rec_bytes
             ) == 5 && number < jobs.size()) begin
+          summary_fields(line, jobs[number].rice_stats);
           jobs[number].exp_known = 1;
           jobs[number].exp_error = error;
           jobs[number].exp_err_ctu = err_ctu;
@@ -891,6 +916,7 @@ package nel_tb_pkg;
     bit               inter_mode;
     bit               format_mode;
     bit               ts_tools_mode;
+    bit               rice_mode;
     int unsigned      chroma_format    = 1;
     bit               range_ext;
     spacing_e         spacing_mode     = SPACING_ANY;
@@ -1018,7 +1044,7 @@ package nel_tb_pkg;
             "nelmodel encode --seed %0d --width %0d --height %0d --ctb %0d --min-cb %0d",
             " --min-tb %0d --max-tb %0d --depth-intra %0d --depth-inter %0d --tiles %0d %0d",
             "%s%s --slices %0d%s%s --pcm-sizes %0d %0d --pcm-bits %0d %0d%s%s%s%s%s%s%s%s%s%s",
-            " --density %0d --qp %0d --bitdepth %0d --frames %0d%s%s%s"
+            " --density %0d --qp %0d --bitdepth %0d --frames %0d%s%s%s%s"
           },
           seed,
           width,
@@ -1056,7 +1082,8 @@ package nel_tb_pkg;
           frames,
           inter ? " --inter" : "",
           format_mode ? $sformatf(" --chroma %0d%s", chroma_format, range_ext ? " --range-ext" : "") : "",
-          ts_tools_mode ? " --random-ts-tools" : ""
+          ts_tools_mode ? " --random-ts-tools" : "",
+          rice_mode ? " --random-rice" : ""
       );
     endfunction
 
@@ -1108,6 +1135,9 @@ package nel_tb_pkg;
 
       // The encoder draws each transform-skip tool from the stream seed
       if (ts_tools_mode) set("random_ts_tools", 1);
+
+      // The encoder draws persistent Rice adaptation from the stream seed
+      if (rice_mode) set("random_rice", 1);
       return nelmodel_encode_params();
     endfunction
   endclass
@@ -1206,8 +1236,10 @@ package nel_tb_pkg;
             "%s: %0d of %0d record words differ", job.name, mismatches, job.exp_words.size()));
       job.words_match = mismatches == 0;
 
-      // Keep the words only for the transform-skip cover points, which read them after the run
-      if (!job.words_match || !nel_ts_cov_pkg::nel_ts_cover::wants(job.got_words))
+      // Keep the words only for the transform-skip and Rice cover points, which read them after
+      // the run
+      if (!job.words_match || !(nel_ts_cov_pkg::nel_ts_cover::wants(job.got_words) ||
+                                nel_rice_cov_pkg::nel_rice_cover::wants(job.got_words)))
         job.got_words.delete();
       check_ctu_section(job, done, job.exp_known && job.exp_error == 0);
       compared_jobs++;
