@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Top-level test streams: natural, GOP, damaged, header error, rewrite, ring, aggregate, entry-point,
-record overflow, 4:2:2 and 4:4:4, and transform-skip tool sets."""
+record overflow, 4:2:2 and 4:4:4, transform-skip tool and persistent Rice sets."""
 import argparse
 import os
 import random
@@ -851,6 +851,9 @@ SPS_TS_FLAGS = (
     "implicit_rdpcm_enabled_flag", "explicit_rdpcm_enabled_flag", "intra_smoothing_disabled_flag",
 )
 
+# The tool of the SPS range extension that the block decodes and that changes the slice data
+SPS_RICE_FLAGS = ("persistent_rice_adaptation_enabled_flag",)
+
 # Model encoder streams with PCM in the new formats, so the picture record carries PCM bit depths
 REXT_PCM_CASES = (
     ("pcm_422_12", "--seed 91 --width 64 --height 64 --ctb 16 --chroma 2 --bitdepth 12 --pcm "
@@ -1135,11 +1138,14 @@ def rext_reject_cases(args):
         flags[index] = 1
         decoded = flag in SPS_TS_FLAGS
         unit = base["422_8"] if decoded else base["444_12"]
+
+        # Persistent Rice adaptation changes the slice data of a unit coded without it, so the
+        # model's outcome is expected, whatever it is, and the unedited twin follows
+        errors = {0} if decoded else None if flag in SPS_RICE_FLAGS else {HDR_UNSUP}
         yield ("sps_%s" % flag.replace("_enabled_flag", "").replace("_flag", ""),
                unit.edited({33: [("sps_extension_present_flag", "sps_extension_present_flag",
                                   sps_extension(flags))]}),
-               {0} if decoded else {HDR_UNSUP}, {"sps": {flag: 1, "sps_range_extension_flag": 1}},
-               unit.data)
+               errors, {"sps": {flag: 1, "sps_range_extension_flag": 1}}, unit.data)
     unit = base["444_12"]
     yield ("sps_scc", unit.edited({33: [("sps_extension_present_flag", "sps_extension_present_flag",
                                          sps_extension(scc=True))]}),
@@ -1396,6 +1402,7 @@ TS_FIELDS = (
     ("log2_max_transform_skip_block_size_minus2", "pps", 2, 42, 3),
     ("transform_skip_rotation_enabled_flag", "sps", 4, 6, 1),
     ("intra_smoothing_disabled_flag", "sps", 4, 7, 1),
+    ("persistent_rice_adaptation_enabled_flag", "sps", 2, 44, 1),
 )
 
 # The option that turns each field on
@@ -1405,6 +1412,7 @@ TS_OPTIONS = {
     "--explicit-rdpcm": "explicit_rdpcm_enabled_flag",
     "--ts-rotation": "transform_skip_rotation_enabled_flag",
     "--intra-smoothing-off": "intra_smoothing_disabled_flag",
+    "--persistent-rice": "persistent_rice_adaptation_enabled_flag",
 }
 
 
@@ -1532,6 +1540,153 @@ TS_SETS = {"ts_tools": lambda args: make_ts_tools(args, TS_TOOLS_CASES),
            "ts_tools_large": lambda args: make_ts_tools(args, TS_TOOLS_LARGE),
            "ts_rewrite": make_ts_rewrite}
 
+# Persistent Rice adaptation with the transform-skip tools and cu_transquant_bypass_flag, so that
+# every sbType meets its counter, in every chroma format at 8, 10 and 12 bits: name, encoder options
+RICE_LEVELS = "--escapes --escape-levels 24576 32000"
+RICE_TOOLS_CASES = (
+    ("420_8", "--seed 401 --width 128 --height 64 --persistent-rice --tskip --bypass --density 60 "
+     "--qp 22"),
+    ("420_10_levels", "--seed 402 --width 128 --height 64 --bitdepth 10 --persistent-rice "
+     "--ts-max-log2 5 --bypass --min-cb 5 --depth-intra 0 --density 90 --qp 4 " + RICE_LEVELS),
+    ("422_10", "--seed 403 --width 160 --height 96 --ctb 16 --chroma 2 --bitdepth 10 "
+     "--persistent-rice --ts-max-log2 4 --bypass --inter --frames 3 --slices 3 --density 60"),
+    ("422_12_levels", "--seed 404 --width 128 --height 64 --chroma 2 --bitdepth 12 "
+     "--persistent-rice --ts-max-log2 3 --ts-context --implicit-rdpcm --bypass --density 80 --qp 10 "
+     + RICE_LEVELS),
+    ("444_8_all", "--seed 405 --width 160 --height 96 --chroma 3 --persistent-rice --ts-max-log2 5 "
+     "--inter --frames 3 --wpp --slices 2 " + TS_ALL),
+    ("444_12_levels", "--seed 406 --width 256 --height 128 --chroma 3 --bitdepth 12 "
+     "--persistent-rice --ts-max-log2 5 --bypass --min-cb 5 --depth-intra 0 --depth-inter 0 "
+     "--density 90 --qp 4 --inter --frames 3 " + RICE_LEVELS),
+    ("444_10_wpp_dep", "--seed 407 --width 208 --height 120 --ctb 16 --chroma 3 --bitdepth 10 "
+     "--persistent-rice --tskip --bypass --wpp --slices 4 --dep-slices --density 70 --escapes"),
+)
+
+# One 4:4:4 stream on the large build, 16 pictures so that every engine decodes some
+RICE_TOOLS_LARGE = (
+    ("444_10_large", "--seed 420 --width 416 --height 240 --chroma 3 --bitdepth 10 "
+     "--persistent-rice --ts-max-log2 5 --inter --frames 16 --wpp --slices 2 --escapes " + TS_ALL),
+)
+
+# Segments of a 208x120 picture of 16x16 CTBs with wavefronts (13 CTBs a row) in three slices:
+# dependent segments that start inside a row take the counters of the segment before, and those at
+# a row start take them from the row above. A slice that starts inside a row must end in that row
+# (ITU-T H.265, 7.4.7.1), so every slice starts at a row start.
+RICE_SEGMENTS = "0,5d,13d,30d,33d,39,45d,52d,60d,65,78d,83d,91d"
+RICE_SYNC = ("--width 208 --height 120 --ctb 16 --wpp --dep-slices --segments %s --density 70 "
+             "--qp-delta --escapes" % RICE_SEGMENTS)
+
+# Wavefront pictures with dependent segments: three pictures of one stream with the tool, then
+# one-picture streams under SPS 0 and PPS 0 whose SPS turns the tool on and off from picture to
+# picture: name, encoder options
+RICE_SYNC_FIRST = ("sync_420_inter", "--seed 430 --persistent-rice --inter --frames 3 " + RICE_SYNC)
+RICE_SYNC_ALTERNATE = {
+    "a": "--persistent-rice --tskip --bypass " + RICE_SYNC,
+    "b": "--tskip --bypass " + RICE_SYNC,
+    "c": "--chroma 3 --bitdepth 10 --persistent-rice --ts-max-log2 4 --bypass " + RICE_SYNC,
+}
+RICE_SYNC_ORDER = ("a", "b", "c", "b", "a", "b", "c", "b")
+
+# Fields of the model's summary line of each job
+RICE_SUMMARY = ("rice_max", "stat_max", "rice_above4", "stat_wpp", "stat_dep")
+
+
+def rice_summary(summary):
+    """The persistent Rice fields of the model's summary line of each job."""
+    jobs = []
+    for line in open(summary):
+        fields = line.split()
+        if not fields or fields[0] != "job":
+            continue
+        values = dict(zip(fields[2::2], fields[3::2]))
+        missing = [name for name in RICE_SUMMARY if name not in values]
+        if missing:
+            raise SystemExit("top_streams: the model's summary %s has no %s" % (summary, missing))
+        jobs.append(dict((name, int(values[name], 0)) for name in RICE_SUMMARY))
+    return jobs
+
+
+def make_rice_tools(args, cases, reach):
+    """Encoder streams with the tool; reach names the summary fields that some job must make nonzero
+    and the Rice parameter and counter that some job must reach."""
+    manifest = Manifest(args.model)
+    found = dict((name, 0) for name in RICE_SUMMARY)
+    for name, options in cases:
+        path = encode_checked(args, "rice_" + name, options)
+        with open(path, "rb") as handle:
+            units = split_access_units(handle.read())
+        bin_path = os.path.join(args.out, "rice_%s.bin" % name)
+        manifest.add(bin_path, units, ["rice_%s_au%d" % (name, k) for k in range(len(units))])
+        check_ts_fields(path, bin_path + ".records", len(units), ts_wanted(options))
+        for job in rice_summary(bin_path + ".summary"):
+            for field, value in job.items():
+                found[field] = max(found[field], value)
+        log("rice_%s: largest cRiceParam, StatCoeff and sub-blocks above 4 so far %d, %d, %d"
+            % (name, found["rice_max"], found["stat_max"], found["rice_above4"]))
+    for field, least in reach:
+        if found[field] < least:
+            raise SystemExit("top_streams: the streams reach %s %d, at least %d is needed"
+                             % (field, found[field], least))
+    manifest.write(args.manifest)
+
+
+def make_rice_sync(args):
+    """Counters carried over wavefront rows and dependent segments, and an SPS that turns the tool
+    on and off while the previous picture is decoding."""
+    sequence = []
+    names = []
+    wanted = []
+    name, options = RICE_SYNC_FIRST
+    path = encode_checked(args, "rice_" + name, options)
+    with open(path, "rb") as handle:
+        units = split_access_units(handle.read())
+    for index, unit in enumerate(units):
+        sequence.append(unit)
+        names.append("rice_%s_au%d" % (name, index))
+        wanted.append(ts_wanted(options))
+    for index, key in enumerate(RICE_SYNC_ORDER):
+        options = "--seed %d %s" % (440 + index, RICE_SYNC_ALTERNATE[key])
+        name = "rice_sync_%d%s" % (index, key)
+        path = encode_checked(args, name, options)
+        with open(path, "rb") as handle:
+            units = split_access_units(handle.read())
+        if len(units) != 1:
+            raise SystemExit("top_streams: %s holds %d access units" % (path, len(units)))
+        run_model(args.model, path, STREAM_BASE)
+        check_ts_fields(path, path + ".records", 1, ts_wanted(options))
+        sequence.append(units[0])
+        names.append(name)
+        wanted.append(ts_wanted(options))
+    manifest = Manifest(args.model)
+    path = os.path.join(args.out, "rice_sync.bin")
+    manifest.add(path, sequence, names, explicit=True)
+    check_legal(path)
+
+    # Each picture carries its own flag, and every picture with the tool carries nonzero counters
+    # across a wavefront row and into a dependent segment
+    for job, (fields, summary) in enumerate(zip(wanted, rice_summary(path + ".summary"))):
+        words = job_words(path + ".records", job)
+        got = dict((field, (words[word] >> lsb) & mask) for field, _, word, lsb, mask in TS_FIELDS)
+        if got != fields:
+            raise SystemExit("top_streams: rice_sync job %d picture record tools %s, wanted %s"
+                             % (job, got, fields))
+        rice = fields["persistent_rice_adaptation_enabled_flag"]
+        if rice and (summary["stat_wpp"] == 0 or summary["stat_dep"] == 0):
+            raise SystemExit("top_streams: rice_sync job %d (%s) carries counters %d times over a "
+                             "wavefront row and %d times into a dependent segment, wanted both"
+                             % (job, names[job], summary["stat_wpp"], summary["stat_dep"]))
+        log("rice_sync: job %d %s tool %d, nonzero counters carried %d times over a row and %d "
+            "times into a dependent segment" % (job, names[job], rice, summary["stat_wpp"],
+                                               summary["stat_dep"]))
+    manifest.write(args.manifest)
+
+
+RICE_SETS = {"rice_tools": lambda args: make_rice_tools(
+                 args, RICE_TOOLS_CASES, (("rice_above4", 1), ("rice_max", 14), ("stat_max", 56))),
+             "rice_tools_large": lambda args: make_rice_tools(
+                 args, RICE_TOOLS_LARGE, (("rice_above4", 1),)),
+             "rice_sync": make_rice_sync}
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("set", choices=("natural", "natural_wpp", "natural_gop",
@@ -1545,7 +1700,7 @@ def main():
                                         "header_errors", "overflow", "startup",
                                         "overrun_sweep", "natural_rext", "natural_rext_gop",
                                         "perf_rext", "large_rext", "aggregate_rext")
-                        + tuple(REXT_SETS) + tuple(TS_SETS))
+                        + tuple(REXT_SETS) + tuple(TS_SETS) + tuple(RICE_SETS))
     parser.add_argument("--out", required=True)
     parser.add_argument("--model", required=True)
     parser.add_argument("--manifest", required=True)
@@ -1604,6 +1759,8 @@ def main():
         REXT_SETS[args.set](args)
     elif args.set in TS_SETS:
         TS_SETS[args.set](args)
+    elif args.set in RICE_SETS:
+        RICE_SETS[args.set](args)
     elif args.set == "natural_rext":
         make_rext(args, REXT_INTRA)
     elif args.set == "natural_rext_gop":

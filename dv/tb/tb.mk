@@ -1,7 +1,8 @@
 # Top-level testbench targets
 
 TB_DIR      := dv/tb
-TB_SOURCES  := $(TB_DIR)/nel_axi_if.sv $(TB_DIR)/nel_record_pkg.sv $(TB_DIR)/nel_ts_cov.sv $(TB_DIR)/nel_tb_pkg.sv $(TB_DIR)/nel_stream_cov.sv \
+TB_SOURCES  := $(TB_DIR)/nel_axi_if.sv $(TB_DIR)/nel_record_pkg.sv $(TB_DIR)/nel_ts_cov.sv $(TB_DIR)/nel_rice_cov.sv \
+               $(TB_DIR)/nel_tb_pkg.sv $(TB_DIR)/nel_stream_cov.sv \
                $(TB_DIR)/nel_startup_mon.sv $(TB_DIR)/nel_tb.sv
 TB_CHECKERS  = $(sort $(wildcard dv/checkers/*.sv))
 TB_BUILD    := $(BUILD)/tb
@@ -268,6 +269,21 @@ TOP_TABLE += \
 TOP_TESTS += random_ts_damaged_end random_ts_damaged_pcm
 TOP_STREAM_TESTS += random_ts_damaged_end random_ts_damaged_pcm
 
+# Persistent Rice adaptation: encoder streams with the tool beside the transform-skip tools and
+# bypassed CUs in every chroma format, with levels that drive cRiceParam to 14, one 4:4:4 stream on
+# the large build, counters carried over wavefront rows and into dependent segments with an SPS
+# that turns the tool on and off while the previous picture is decoding, and random streams that
+# draw the tool beside the other options
+RICE_TESTS := rice_tools rice_tools_large rice_sync random_rice random_rice_inter
+TOP_TABLE += \
+  rice_tools:small:natural:rice_tools:+SET=rice_tools \
+  rice_tools_large:large:natural:rice_tools_large:+SET=rice_tools_large \
+  rice_sync:small:rewrite:rice_sync:+REWRITE_ALL \
+  random_rice:small:random:-:+RANDOM_COUNT=$(RANDOM_STREAMS);+RANDOM_SEED=9041;+RANDOM_FORMAT=1;+RANDOM_TS=1;+RANDOM_RICE=1 \
+  random_rice_inter:small:random:-:+RANDOM_COUNT=$(RANDOM_STREAMS);+RANDOM_SEED=9042;+RANDOM_INTER=1;+RANDOM_FORMAT=1;+RANDOM_TS=1;+RANDOM_RICE=1
+TOP_TESTS += $(RICE_TESTS)
+TOP_STREAM_TESTS += random_rice random_rice_inter
+
 # Run one test in the simulator: name
 top_run = mkdir -p $(TB_LOGS) && \
   $(call top_stream_check,$(1),rm -rf $(call top_stream_dir,$(1)) && mkdir -p $(call top_stream_dir,$(1)) &&) \
@@ -389,4 +405,4 @@ cov_top: $(TOP_COV_DIR)/Vnel_tb $(foreach t,$(TOP_COV_TESTS),$(call top_manifest
 	exit $$failed
 
 # The coverage build is the small one
-TOP_COV_TESTS := $(filter-out random_large ts_tools_large,$(TOP_COV_TESTS))
+TOP_COV_TESTS := $(filter-out random_large ts_tools_large rice_tools_large,$(TOP_COV_TESTS))
