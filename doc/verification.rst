@@ -481,7 +481,7 @@ streams and checks of every other random test stay as they were.
 ``rext_headers`` accepts each transform-skip flag of the SPS range
 extension alone in a unit without transform skip, which none of them
 changes, so that unit must decode with its unedited bins. It still rejects
-the four other tools of the SPS range extension with ``HDR_UNSUP`` and
+three other tools of the SPS range extension with ``HDR_UNSUP`` and
 rejects ``log2_max_transform_skip_block_size_minus2`` of 4 with
 ``HDR_PARAM``.
 
@@ -496,6 +496,72 @@ transform-skip context in transform-skipped and bypassed blocks,
 ``explicit_rdpcm_flag`` 0 and 1 with each direction in both kinds of block,
 and a sub-block in which implicit RDPCM turns sign hiding off where
 ``signHidden`` would otherwise be 1. ``dv/tb/README.rst`` lists the bins.
+
+Persistent Rice tests
+=====================
+
+Persistent Rice adaptation is checked through the ports of both builds
+against the reference model, which applies ITU-T H.265, 9.3.3.11 and the
+storage rules of 9.3.1 and 9.3.2. The streams come from the model's encoder,
+because libx265 does not code the tool. As for the transform-skip tools,
+``dv/scripts/top_streams.py`` requires ffmpeg with ``-err_detect explode`` to
+decode each stream without a message, the model's headers to match
+ffmpeg's ``trace_headers``, and bit 44 of picture record word 2 to equal
+the ``persistent_rice_adaptation_enabled_flag`` that ffmpeg reads. Every
+stream codes ``cu_qp_delta``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - streams
+   * - ``rice_tools``
+     - small
+     - 7 encoder streams in 4:2:0, 4:2:2 and 4:4:4 at 8, 10 and 12 bits, each
+       with transform skip and ``cu_transquant_bypass_flag``, some with the
+       other transform-skip tools, P and B slices, wavefronts and dependent
+       segments, and four with runs of levels of 24576 to 32000
+   * - ``rice_tools_large``
+     - large
+     - one 10-bit 4:4:4 stream of 16 pictures with the tool and every
+       transform-skip tool, on four engines
+   * - ``rice_sync``
+     - small
+     - wavefront pictures with dependent segments inside a row and at a
+       row start, three pictures of one
+       stream and then eight one-picture streams whose SPS turns the tool on
+       and off while the previous picture is decoding (``+REWRITE_ALL``)
+   * - ``random_rice``, ``random_rice_inter``
+     - small
+     - 24 random streams each (seeds 9041 and 9042), intra-only and with P
+       and B slices, with the chroma format, bit depth, transform-skip tools
+       and persistent Rice adaptation drawn from the stream seed beside the
+       other options
+
+Before the run, the script requires from the model's summary that the
+``rice_tools`` streams hold a sub-block that starts with cRiceParam above 4,
+a code at cRiceParam 14 and a ``StatCoeff`` of 56, that ``rice_tools_large``
+holds a sub-block that starts above 4, and that every ``rice_sync`` picture
+with the tool restores a nonzero counter at the start of a wavefront row
+and at the start of a dependent segment. The random tests take
+``+RANDOM_RICE=1``, which sets the encoder's ``random_rice`` field, so the
+streams of the other random tests stay as they were.
+
+``rext_headers`` sets ``persistent_rice_adaptation_enabled_flag`` alone in a
+12-bit 4:4:4 libx265 unit coded without the tool. The header path accepts
+it, and the slice data then decodes differently, so that job is held to the
+model's completion and records, whatever they are, and is followed by its
+unedited twin.
+
+The cover points of these tests are the covergroups of ``nel_rice_cover`` in
+``dv/tb/nel_rice_cov.sv``. The tool is read from the picture record that the
+block wrote, once the scoreboard has found the job's words equal to the
+model's. The Rice parameters and counters cannot be seen at the ports, so
+the largest cRiceParam and ``StatCoeff``, the sub-blocks that start above
+cRiceParam 4, the counters carried over wavefront rows and dependent
+segments and the ``sbType`` of each counter that moved are the model's
+figures for that job. ``dv/tb/README.rst`` lists the bins.
 
 Reference model checks
 ======================
