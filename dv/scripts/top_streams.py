@@ -1542,7 +1542,7 @@ TS_SETS = {"ts_tools": lambda args: make_ts_tools(args, TS_TOOLS_CASES),
 
 # Persistent Rice adaptation with the transform-skip tools and cu_transquant_bypass_flag, so that
 # every sbType meets its counter, in every chroma format at 8, 10 and 12 bits: name, encoder options
-RICE_LEVELS = "--escapes --escape-levels 24576 32000"
+RICE_LEVELS = "--large-levels 90"
 RICE_TOOLS_CASES = (
     ("420_8", "--seed 401 --width 128 --height 64 --persistent-rice --tskip --bypass --density 60 "
      "--qp 22"),
@@ -1565,7 +1565,7 @@ RICE_TOOLS_CASES = (
 # One 4:4:4 stream on the large build, 16 pictures so that every engine decodes some
 RICE_TOOLS_LARGE = (
     ("444_10_large", "--seed 420 --width 416 --height 240 --chroma 3 --bitdepth 10 "
-     "--persistent-rice --ts-max-log2 5 --inter --frames 16 --wpp --slices 2 --escapes " + TS_ALL),
+     "--persistent-rice --ts-max-log2 5 --inter --frames 16 --wpp --slices 2 --large-levels 40 " + TS_ALL),
 )
 
 # Segments of a 208x120 picture of 16x16 CTBs with wavefronts (13 CTBs a row) in three slices:
@@ -1588,7 +1588,7 @@ RICE_SYNC_ALTERNATE = {
 RICE_SYNC_ORDER = ("a", "b", "c", "b", "a", "b", "c", "b")
 
 # Fields of the model's summary line of each job
-RICE_SUMMARY = ("rice_max", "stat_max", "rice_above4", "stat_wpp", "stat_dep")
+RICE_SUMMARY = ("rice_max", "stat_coeff_max", "rice_starts_above4")
 
 
 def rice_summary(summary):
@@ -1621,8 +1621,8 @@ def make_rice_tools(args, cases, reach):
         for job in rice_summary(bin_path + ".summary"):
             for field, value in job.items():
                 found[field] = max(found[field], value)
-        log("rice_%s: largest cRiceParam, StatCoeff and sub-blocks above 4 so far %d, %d, %d"
-            % (name, found["rice_max"], found["stat_max"], found["rice_above4"]))
+        log("rice_%s: largest cRiceParam %d and StatCoeff %d so far, %d sub-blocks starting above 4"
+            % (name, found["rice_max"], found["stat_coeff_max"], found["rice_starts_above4"]))
     for field, least in reach:
         if found[field] < least:
             raise SystemExit("top_streams: the streams reach %s %d, at least %d is needed"
@@ -1631,8 +1631,8 @@ def make_rice_tools(args, cases, reach):
 
 
 def make_rice_sync(args):
-    """Counters carried over wavefront rows and dependent segments, and an SPS that turns the tool
-    on and off while the previous picture is decoding."""
+    """Wavefront pictures with dependent segments, and an SPS that turns the tool on and off while
+    the previous picture is decoding."""
     sequence = []
     names = []
     wanted = []
@@ -1662,29 +1662,24 @@ def make_rice_sync(args):
     manifest.add(path, sequence, names, explicit=True)
     check_legal(path)
 
-    # Each picture carries its own flag, and every picture with the tool carries nonzero counters
-    # across a wavefront row and into a dependent segment
-    for job, (fields, summary) in enumerate(zip(wanted, rice_summary(path + ".summary"))):
+    # Each picture carries its own flag; the testbench requires the counters carried over rows and
+    # into dependent segments, which the model's summary does not give
+    for job, fields in enumerate(wanted):
         words = job_words(path + ".records", job)
         got = dict((field, (words[word] >> lsb) & mask) for field, _, word, lsb, mask in TS_FIELDS)
         if got != fields:
             raise SystemExit("top_streams: rice_sync job %d picture record tools %s, wanted %s"
                              % (job, got, fields))
-        rice = fields["persistent_rice_adaptation_enabled_flag"]
-        if rice and (summary["stat_wpp"] == 0 or summary["stat_dep"] == 0):
-            raise SystemExit("top_streams: rice_sync job %d (%s) carries counters %d times over a "
-                             "wavefront row and %d times into a dependent segment, wanted both"
-                             % (job, names[job], summary["stat_wpp"], summary["stat_dep"]))
-        log("rice_sync: job %d %s tool %d, nonzero counters carried %d times over a row and %d "
-            "times into a dependent segment" % (job, names[job], rice, summary["stat_wpp"],
-                                               summary["stat_dep"]))
+    log("rice_sync: %d pictures, the tool in %d"
+        % (len(wanted), sum(f["persistent_rice_adaptation_enabled_flag"] for f in wanted)))
     manifest.write(args.manifest)
 
 
 RICE_SETS = {"rice_tools": lambda args: make_rice_tools(
-                 args, RICE_TOOLS_CASES, (("rice_above4", 1), ("rice_max", 14), ("stat_max", 56))),
+                 args, RICE_TOOLS_CASES,
+                 (("rice_starts_above4", 1), ("rice_max", 14), ("stat_coeff_max", 56))),
              "rice_tools_large": lambda args: make_rice_tools(
-                 args, RICE_TOOLS_LARGE, (("rice_above4", 1),)),
+                 args, RICE_TOOLS_LARGE, (("rice_starts_above4", 1),)),
              "rice_sync": make_rice_sync}
 
 def main():

@@ -3,16 +3,287 @@
 package nel_rice_cov_pkg;
 
   localparam int REC_PICTURE = 8'h01;
+  localparam int REC_TILES = 8'h03;
+  localparam int REC_SEGMENT = 8'h04;
+  localparam int REC_CTU = 8'h10;
+  localparam int REC_CU = 8'h11;
+  localparam int REC_TU = 8'h13;
+  localparam int REC_COEF = 8'h14;
+  localparam int REC_CTU_END = 8'h16;
+  localparam int REC_SLICE_END = 8'h17;
 
-  // Fields of the model's summary of one job, or of its walker counts in the random tests
+  // Fields of the model's summary line of a job
   localparam string RICE_MAX = "rice_max";
-  localparam string STAT_MAX = "stat_max";
-  localparam string RICE_ABOVE4 = "rice_above4";
-  localparam string STAT_WPP = "stat_wpp";
-  localparam string STAT_DEP = "stat_dep";
-  localparam string STAT_MOVED = "stat_moved";
+  localparam string STAT_MAX = "stat_coeff_max";
+  localparam string RICE_ABOVE4 = "rice_starts_above4";
+
+  // Figures of one job, worked out from its records by the walk below
+  class nel_rice_figures;
+    bit          tool;
+    int unsigned rice_max;
+    int unsigned stat_max;
+    longint      above4;
+    longint      wpp_carries;
+    longint      dep_carries;
+    longint      moved        [4];
+  endclass
+
+  // Walks the records of one job and follows the Rice parameter and the StatCoeff counters as
+  // ITU-T H.265, 9.3.3.11 and the storage rules of 9.3.1 give them, from the levels of the
+  // coefficient records alone
+  class nel_rice_walk;
+    // Picture
+    bit          tool;
+    bit          wpp;
+    int unsigned width_ctb;
+    int unsigned chroma_format;
+    int unsigned col_bd       [$];
+    int unsigned row_bd       [$];
+
+    // Slice segments in record order, and the slice of every CTU decoded so far
+    bit          seg_dep      [$];
+    int unsigned seg_addr     [$];
+    int          segment;
+    int unsigned slice_addr;
+    int unsigned ctb_slice    [int unsigned];
+
+    // Counters: working, wavefront and dependent segment storage
+    int unsigned stat         [4];
+    int unsigned wpp_stat     [4];
+    int unsigned dep_stat     [4];
+
+    // Coding and transform unit of the blocks that follow
+    int unsigned cu_x;
+    int unsigned cu_y;
+    int unsigned cu_log2;
+    int unsigned cu_pred;
+    bit          cu_nxn;
+    bit          cu_bypass;
+    int unsigned mode_luma    [4];
+    int unsigned mode_chroma  [4];
+    int unsigned tu_x;
+    int unsigned tu_y;
+    int unsigned tu_log2;
+
+    nel_rice_figures figures;
+
+    function int unsigned column_of(int unsigned x);
+      for (int k = 0; k + 1 < col_bd.size(); k++) if (x < col_bd[k+1]) return k;
+      return 0;
+    endfunction
+
+    function int unsigned row_of(int unsigned y);
+      for (int k = 0; k + 1 < row_bd.size(); k++) if (y < row_bd[k+1]) return k;
+      return 0;
+    endfunction
+
+    function void load(ref int unsigned from[4], input bit dep);
+      bit nonzero = 0;
+      for (int k = 0; k < 4; k++) begin
+        stat[k] = from[k];
+        if (from[k] != 0) nonzero = 1;
+      end
+      if (nonzero && dep) figures.dep_carries++;
+      if (nonzero && !dep) figures.wpp_carries++;
+    endfunction
+
+    // Set up the counters at the start of a CTU as the contexts are
+    function void ctu_start(int unsigned rs, int unsigned seg);
+      int unsigned x = rs % width_ctb;
+      int unsigned y = rs / width_ctb;
+      int unsigned col = column_of(x);
+      int unsigned row = row_of(y);
+      bit seg_start = int'(seg) != segment;
+      bit row_start = wpp && x == col_bd[col];
+      if (seg_start) begin
+        segment = seg;
+        if (seg < seg_addr.size() && !seg_dep[seg]) slice_addr = seg_addr[seg];
+      end
+      if (x == col_bd[col] && y == row_bd[row]) begin
+        stat = '{0, 0, 0, 0};
+      end else if (row_start) begin
+        // Take the row above when its second CTU is in the same slice and tile
+        int unsigned above = rs - width_ctb + 1;
+        if (y > 0 && x + 1 < width_ctb && ctb_slice.exists(above) && ctb_slice[above] == slice_addr &&
+            column_of(x + 1) == col && row_of(y - 1) == row)
+          load(wpp_stat, 0);
+        else stat = '{0, 0, 0, 0};
+      end else if (seg_start && seg < seg_dep.size() && seg_dep[seg]) begin
+        load(dep_stat, 1);
+      end else if (seg_start) begin
+        stat = '{0, 0, 0, 0};
+      end
+      ctb_slice[rs] = slice_addr;
+    endfunction
+
+    // Store the counters after the second CTU of a row in a tile
+    function void ctu_end(int unsigned rs);
+      int unsigned x = rs % width_ctb;
+      if (wpp && x == col_bd[column_of(x)] + 1) wpp_stat = stat;
+    endfunction
+
+    function void take_cu(ref logic [63:0] words[$], input int index, input int unsigned length);
+      logic [63:0] w0 = words[index];
+      logic [63:0] w1 = length >= 1 ? words[index+1] : 64'd0;
+      logic [63:0] w2 = length >= 2 ? words[index+2] : 64'd0;
+      cu_x = 8 * w0[22:20];
+      cu_y = 8 * w0[25:23];
+      cu_log2 = w0[27:26] + 3;
+      cu_pred = w0[29:28];
+      cu_nxn = cu_pred == 0 && w0[32:30] == 1;
+      cu_bypass = w0[33];
+      for (int p = 0; p < 4; p++) mode_luma[p] = w0[39+6*p+:6];
+      mode_chroma[0] = w1[5:0];
+      for (int p = 1; p < 4; p++) mode_chroma[p] = (length >= 2) ? w2[6*(p-1)+:6] : w1[5:0];
+    endfunction
+
+    // Mode of the partition that holds the transform block
+    function int unsigned block_mode(bit chroma);
+      int unsigned half = (1 << cu_log2) / 2;
+      int unsigned part = 0;
+      if (cu_nxn) part = ((tu_y >= cu_y + half) ? 2 : 0) + ((tu_x >= cu_x + half) ? 1 : 0);
+      if (!chroma) return mode_luma[part];
+      return chroma_format == 3 ? mode_chroma[part] : mode_chroma[0];
+    endfunction
+
+    // Follow the remaining-level codes of one sub-block in reverse scan order
+    function void take_coef(ref logic [63:0] words[$], input int index);
+      logic [63:0] w0 = words[index];
+      int unsigned cidx = w0[21:20];
+      logic [15:0] map = w0[43:28];
+      bit ts = w0[49];
+      int unsigned log2_size = tu_log2;
+      int unsigned sb_type = 2 * (cidx == 0) + (ts || cu_bypass);
+      int unsigned scan = 0;
+      int unsigned level[16];
+      int unsigned at_pos[16];
+      int unsigned taken = 0;
+      int first_greater1 = -1;
+      bit first_code = 1;
+      int unsigned rice;
+
+      // Levels in increasing raster order within the sub-block
+      for (int r = 0; r < 16; r++) begin
+        level[r] = 0;
+        if (map[r]) begin
+          logic signed [15:0] value = words[index+1+taken/4][16*(taken%4)+:16];
+          level[r] = value < 0 ? -int'(value) : int'(value);
+          taken++;
+        end
+      end
+
+      // Scan order of the block, as H.265 7.4.9.11 derives scanIdx
+      if (cidx != 0 && chroma_format != 3 && log2_size > 2) log2_size--;
+      if (cu_pred == 0 && (log2_size == 2 || (log2_size == 3 && (cidx == 0 || chroma_format == 3)))) begin
+        int unsigned mode = block_mode(cidx != 0);
+        scan = (mode >= 6 && mode <= 14) ? 2 : (mode >= 22 && mode <= 30) ? 1 : 0;
+      end
+      for (int r = 0; r < 16; r++) at_pos[nel_ts_cov_pkg::nel_ts_cover::scan_pos(scan, r % 4, r / 4)] = r;
+
+      rice = tool ? stat[sb_type] / 4 : 0;
+      taken = 0;
+      for (int pos = 15; pos >= 0; pos--) begin
+        int unsigned r = at_pos[pos];
+        int unsigned base;
+        bit coded;
+        if (!map[r]) continue;
+
+        // Base level from the greater1 flags of the first eight and the greater2 flag of the first
+        // greater1
+        if (taken < 8) begin
+          if (level[r] > 1 && first_greater1 < 0) first_greater1 = taken;
+          if (level[r] == 1) coded = 0;
+          else if (int'(taken) == first_greater1) coded = level[r] > 2;
+          else coded = 1;
+          base = level[r] == 1 ? 1 : int'(taken) == first_greater1 ? 3 : 2;
+        end else begin
+          coded = 1;
+          base = 1;
+        end
+        taken++;
+        if (!coded) continue;
+
+        if (rice > figures.rice_max) figures.rice_max = rice;
+        if (first_code) begin
+          int unsigned value = level[r] - base;
+          int unsigned previous = stat[sb_type];
+          if (rice > 4) figures.above4++;
+          if (tool) begin
+            if (value >= (3 << (stat[sb_type] / 4))) stat[sb_type]++;
+            else if (2 * value < (1 << (stat[sb_type] / 4)) && stat[sb_type] > 0) stat[sb_type]--;
+            if (stat[sb_type] != previous) figures.moved[sb_type]++;
+            if (stat[sb_type] > figures.stat_max) figures.stat_max = stat[sb_type];
+          end
+          first_code = 0;
+        end
+        if (level[r] > 3 * (1 << rice)) rice = tool ? rice + 1 : (rice < 4 ? rice + 1 : 4);
+      end
+    endfunction
+
+    // Walk the records of one job, header section included
+    function nel_rice_figures walk(ref logic [63:0] words[$]);
+      int index = 0;
+      figures = new();
+      col_bd.delete();
+      row_bd.delete();
+      seg_dep.delete();
+      seg_addr.delete();
+      ctb_slice.delete();
+      segment = -1;
+      slice_addr = 0;
+      stat = '{0, 0, 0, 0};
+      wpp_stat = '{0, 0, 0, 0};
+      dep_stat = '{0, 0, 0, 0};
+      tool = 0;
+      width_ctb = 1;
+      while (index < words.size()) begin
+        logic [63:0] word = words[index];
+        int unsigned length = word[19:8];
+        if (index + length >= words.size()) break;
+        case (word[7:0])
+          REC_PICTURE: begin
+            if (length >= 2) begin
+              wpp = words[index+1][39];
+              tool = words[index+2][44];
+              width_ctb = words[index+2][9:0];
+              chroma_format = words[index+2][38:37];
+            end
+          end
+          REC_TILES: begin
+            int unsigned cols = word[24:20] + 2;
+            int unsigned rows = word[29:25] + 2;
+            for (int k = 0; k < cols + rows && 1 + k / 4 <= length; k++) begin
+              logic [63:0] w = words[index+1+k/4];
+              if (k < cols) col_bd.push_back(w[16*(k%4)+:16]);
+              else row_bd.push_back(w[16*(k%4)+:16]);
+            end
+          end
+          REC_SEGMENT: begin
+            seg_dep.push_back(word[38]);
+            seg_addr.push_back(word[37:20]);
+          end
+          REC_CTU: if (col_bd.size() > 1 && row_bd.size() > 1) ctu_start(word[37:20], word[47:38]);
+          REC_CU: take_cu(words, index, length);
+          REC_TU: begin
+            tu_x = 4 * word[23:20];
+            tu_y = 4 * word[27:24];
+            tu_log2 = word[29:28] + 2;
+          end
+          REC_COEF: take_coef(words, index);
+          REC_CTU_END: if (col_bd.size() > 1) ctu_end(word[37:20]);
+          REC_SLICE_END: dep_stat = stat;
+          default: ;
+        endcase
+        index += length + 1;
+      end
+      figures.tool = tool;
+      return figures;
+    endfunction
+  endclass
 
   class nel_rice_cover;
+    nel_rice_walk walker = new();
+
     // Facts of one job
     bit          tool;
     int unsigned rice_max;
@@ -69,30 +340,24 @@ package nel_rice_cov_pkg;
       return words[2][44];
     endfunction
 
-    static function longint field(longint stats[string], string name);
-      return stats.exists(name) ? stats[name] : 0;
-    endfunction
-
-    // Sample one job from the words the block wrote and the model's figures of that job
-    function void sample_job(ref logic [63:0] words[$], input longint stats[string]);
-      if (!wants(words)) return;
+    // Sample one job from the words that the block wrote, once they equal the model's
+    function void sample_job(nel_rice_figures figures);
+      if (!figures.tool) return;
       tool = 1;
-      rice_max = field(stats, RICE_MAX);
-      stat_max = field(stats, STAT_MAX);
-      above4 = field(stats, RICE_ABOVE4) > 0;
-      carried_wpp = field(stats, STAT_WPP) > 0;
-      carried_dep = field(stats, STAT_DEP) > 0;
+      rice_max = figures.rice_max;
+      stat_max = figures.stat_max;
+      above4 = figures.above4 > 0;
+      carried_wpp = figures.wpp_carries > 0;
+      carried_dep = figures.dep_carries > 0;
       pictures++;
       if (rice_max > largest_rice) largest_rice = rice_max;
       if (stat_max > largest_stat) largest_stat = stat_max;
-      above4_blocks += field(stats, RICE_ABOVE4);
-      wpp_carries += field(stats, STAT_WPP);
-      dep_carries += field(stats, STAT_DEP);
+      above4_blocks += figures.above4;
+      wpp_carries += figures.wpp_carries;
+      dep_carries += figures.dep_carries;
       job_cg.sample();
-
-      // Each sbType whose counter the job moved
       for (int k = 0; k < 4; k++) begin
-        if (field(stats, $sformatf("%s%0d", STAT_MOVED, k)) > 0) begin
+        if (figures.moved[k] > 0) begin
           moved = k;
           moved_types[k] = 1;
           type_cg.sample();
@@ -105,7 +370,7 @@ package nel_rice_cov_pkg;
           {
             "%0d pictures, largest cRiceParam %0d, largest StatCoeff %0d, %0d sub-blocks starting",
             " above 4, nonzero counters carried %0d times over a row and %0d times into a dependent",
-            " segment, counters moved for sbType %b"
+            " segment, counters moved for sbType 3 to 0: %b"
           },
           pictures, largest_rice, largest_stat, above4_blocks, wpp_carries, dep_carries,
           moved_types);

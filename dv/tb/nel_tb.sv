@@ -106,6 +106,7 @@ module nel_tb;
 
   // Persistent Rice cover points, made at the start for the same reason
   nel_rice_cov_pkg::nel_rice_cover rice_cover = new();
+  nel_rice_cov_pkg::nel_rice_walk rice_walk = new();
 
   // Engine counters and completion totals summed over the parts of a set
   longint unsigned set_busy, set_bins, set_pf_stall, set_fd_stall, set_rc_stall;
@@ -563,26 +564,33 @@ module nel_tb;
       if (jobs[i].got_words.size() == 0) continue;
       if (nel_ts_cov_pkg::nel_ts_cover::wants(jobs[i].got_words))
         ts_cover.sample_job(jobs[i].got_words);
-      rice_cover.sample_job(jobs[i].got_words, jobs[i].rice_stats);
+      check_rice(jobs[i]);
       jobs[i].got_words.delete();
     end
   endfunction
 
-  // Give every job of a random stream the model's Rice walker counts of its decode
-  function automatic void take_rice_walk(ref nel_job jobs[$]);
-    string names[$] = '{
-        nel_rice_cov_pkg::RICE_MAX,
-        nel_rice_cov_pkg::STAT_MAX,
-        nel_rice_cov_pkg::RICE_ABOVE4,
-        nel_rice_cov_pkg::STAT_WPP,
-        nel_rice_cov_pkg::STAT_DEP
+  // Follow the Rice parameters and counters through the records the block wrote, hold them to the
+  // model's figures of the job, and sample the Rice cover points
+  function automatic void check_rice(nel_job job);
+    nel_rice_cov_pkg::nel_rice_figures figures = rice_walk.walk(job.got_words);
+    string names[3] = '{
+        nel_rice_cov_pkg::RICE_MAX, nel_rice_cov_pkg::STAT_MAX, nel_rice_cov_pkg::RICE_ABOVE4
     };
-    for (int k = 0; k < 4; k++) names.push_back($sformatf("%s%0d", nel_rice_cov_pkg::STAT_MOVED, k));
-    foreach (names[n]) begin
-      longint value = nelmodel_walk_count(names[n]);
-      check(value >= 0, $sformatf("model counts %s", names[n]));
-      foreach (jobs[i]) jobs[i].rice_stats[names[n]] = value;
+    longint found[3] = '{figures.rice_max, figures.stat_max, figures.above4};
+    if (job.exp_error == 0) begin
+      foreach (names[n]) begin
+        check(job.rice_stats.exists(names[n]), $sformatf("%s: model gives %s", job.name, names[n]));
+        if (job.rice_stats.exists(names[n]))
+          check(job.rice_stats[names[n]] == found[n], $sformatf(
+                "%s: %s from the records %0d, model %0d", job.name, names[n], found[n],
+                job.rice_stats[names[n]]));
+      end
     end
+    if (figures.tool && $test$plusargs("RICE_CARRIED"))
+      check(figures.wpp_carries > 0 && figures.dep_carries > 0, $sformatf(
+            "%s: nonzero counters carried %0d times over a row and %0d times into a dependent segment",
+            job.name, figures.wpp_carries, figures.dep_carries));
+    rice_cover.sample_job(figures);
   endfunction
 
   // A later access unit's header section is written while an earlier picture is still being written
@@ -797,7 +805,6 @@ module nel_tb;
       // Sample the options, the escape codes and every record the block must write
       if (stream_file == "") stream_cover.sample_options(params);
       stream_cover.sample_walk();
-      if (params.rice_mode) take_rice_walk(jobs);
       foreach (jobs[i]) stream_cover.sample_job(jobs[i], mem);
       foreach (jobs[i]) stream_cover.sample_formats(jobs[i], params.format_mode);
       foreach (jobs[i]) streams.place(jobs[i]);

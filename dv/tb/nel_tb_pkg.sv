@@ -119,6 +119,9 @@ package nel_tb_pkg;
     int j,
     int index
   );
+  import "DPI-C" function int nelmodel_job_rice_max(int j);
+  import "DPI-C" function int nelmodel_job_stat_coeff_max(int j);
+  import "DPI-C" function longint nelmodel_job_rice_starts_above4(int j);
 
   // One job as software sees it
   class nel_job;
@@ -859,6 +862,9 @@ package nel_tb_pkg;
         for (int w = 0; w < words; w++) job.exp_words.push_back(nelmodel_job_word(j, 1, w));
         for (int w = 0; w < words; w += 1 + job.exp_words[job.exp_hdr_words+w][19:8])
           job.exp_dates.push_back(nelmodel_job_word_bins(j, w));
+        job.rice_stats[nel_rice_cov_pkg::RICE_MAX] = nelmodel_job_rice_max(j);
+        job.rice_stats[nel_rice_cov_pkg::STAT_MAX] = nelmodel_job_stat_coeff_max(j);
+        job.rice_stats[nel_rice_cov_pkg::RICE_ABOVE4] = nelmodel_job_rice_starts_above4(j);
         job.exp_rec_bytes = 8 * job.exp_words.size();
         job.rec_size = ((job.exp_rec_bytes * 5 / 4) + 4096 + 63) & ~32'h3F;
         jobs.push_back(job);

@@ -278,7 +278,7 @@ RICE_TESTS := rice_tools rice_tools_large rice_sync random_rice random_rice_inte
 TOP_TABLE += \
   rice_tools:small:natural:rice_tools:+SET=rice_tools \
   rice_tools_large:large:natural:rice_tools_large:+SET=rice_tools_large \
-  rice_sync:small:rewrite:rice_sync:+REWRITE_ALL \
+  rice_sync:small:rewrite:rice_sync:+REWRITE_ALL;+RICE_CARRIED \
   random_rice:small:random:-:+RANDOM_COUNT=$(RANDOM_STREAMS);+RANDOM_SEED=9041;+RANDOM_FORMAT=1;+RANDOM_TS=1;+RANDOM_RICE=1 \
   random_rice_inter:small:random:-:+RANDOM_COUNT=$(RANDOM_STREAMS);+RANDOM_SEED=9042;+RANDOM_INTER=1;+RANDOM_FORMAT=1;+RANDOM_TS=1;+RANDOM_RICE=1
 TOP_TESTS += $(RICE_TESTS)
