@@ -521,7 +521,8 @@ stream codes ``cu_qp_delta``.
      - 7 encoder streams in 4:2:0, 4:2:2 and 4:4:4 at 8, 10 and 12 bits, each
        with transform skip and ``cu_transquant_bypass_flag``, some with the
        other transform-skip tools, P and B slices, wavefronts and dependent
-       segments, and four with runs of levels of 24576 to 32000
+       segments, and three with 90% of their levels from 24576 to 32767
+       (``--large-levels 90``)
    * - ``rice_tools_large``
      - large
      - one 10-bit 4:4:4 stream of 16 pictures with the tool and every
@@ -531,7 +532,9 @@ stream codes ``cu_qp_delta``.
      - wavefront pictures with dependent segments inside a row and at a
        row start, three pictures of one
        stream and then eight one-picture streams whose SPS turns the tool on
-       and off while the previous picture is decoding (``+REWRITE_ALL``)
+       and off while the previous picture is decoding (``+REWRITE_ALL``),
+       each picture with the tool restoring nonzero counters at both kinds
+       of point (``+RICE_CARRIED``)
    * - ``random_rice``, ``random_rice_inter``
      - small
      - 24 random streams each (seeds 9041 and 9042), intra-only and with P
@@ -541,10 +544,21 @@ stream codes ``cu_qp_delta``.
 
 Before the run, the script requires from the model's summary that the
 ``rice_tools`` streams hold a sub-block that starts with cRiceParam above 4,
-a code at cRiceParam 14 and a ``StatCoeff`` of 56, that ``rice_tools_large``
-holds a sub-block that starts above 4, and that every ``rice_sync`` picture
-with the tool restores a nonzero counter at the start of a wavefront row
-and at the start of a dependent segment. The random tests take
+a code at cRiceParam 14 and a ``StatCoeff`` of 56, and that
+``rice_tools_large`` holds a sub-block that starts above 4.
+
+The testbench also follows the tool through the records that the block
+wrote (``nel_rice_walk`` in ``dv/tb/nel_rice_cov.sv``). From the levels of
+the coefficient records and the scan order given by the CU and TU records,
+it finds the value of every ``coeff_abs_level_remaining``, keeps the four
+counters as 9.3.3.11 gives them, and stores and restores them at the
+points of 9.3.1, found from the slice segment, tiles and CTU records. For
+each job without an error, its largest cRiceParam, largest ``StatCoeff``
+and count of sub-blocks starting above cRiceParam 4 must equal the model's
+``rice_max``, ``stat_coeff_max`` and ``rice_starts_above4``. This holds for
+the transform-skip tests too, where the cap of 4 applies. The model's
+summary does not say whether a restored counter was nonzero, so
+``rice_sync`` takes that from the walk. The random tests take
 ``+RANDOM_RICE=1``, which sets the encoder's ``random_rice`` field, so the
 streams of the other random tests stay as they were.
 
@@ -555,13 +569,12 @@ model's completion and records, whatever they are, and is followed by its
 unedited twin.
 
 The cover points of these tests are the covergroups of ``nel_rice_cover`` in
-``dv/tb/nel_rice_cov.sv``. The tool is read from the picture record that the
-block wrote, once the scoreboard has found the job's words equal to the
-model's. The Rice parameters and counters cannot be seen at the ports, so
-the largest cRiceParam and ``StatCoeff``, the sub-blocks that start above
-cRiceParam 4, the counters carried over wavefront rows and dependent
-segments and the ``sbType`` of each counter that moved are the model's
-figures for that job. ``dv/tb/README.rst`` lists the bins.
+``dv/tb/nel_rice_cov.sv``, sampled from the walk of each job whose words
+equal the model's and whose picture record sets the tool: the tool, the
+largest cRiceParam up to 14, a sub-block that starts above cRiceParam 4,
+the largest ``StatCoeff`` up to 56, a nonzero counter restored at a
+wavefront row and at a dependent segment, and a counter moved for each
+``sbType``. ``dv/tb/README.rst`` lists the bins.
 
 Reference model checks
 ======================
