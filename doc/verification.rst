@@ -205,10 +205,11 @@ The model decodes the 4:2:2 and 4:4:4 streams of the ``natural``,
 is its own. As a check on the model, ``make_streams.py`` also reads
 ``chroma_format_idc`` and both bit depths from the SPS that each job's
 first slice refers to, and stops when a picture record gives other values.
-For the ``ts_tools``, ``ts_resend`` and ``ts_midpic`` sets it also stops
-when the transform-skip fields of a picture record differ from the values
-that the crafted SPS and PPS in force at the job's first slice set, or
-when a job has no picture record.
+For the ``ts_tools``, ``ts_resend``, ``ts_midpic``, ``rice`` and
+``rice_resend`` sets it also stops when the transform-skip fields or the
+``persistent_rice_adaptation_enabled_flag`` bit of a picture record differ
+from the values that the crafted SPS and PPS in force at the job's first
+slice set, or when a job has no picture record.
 
 .. list-table::
    :header-rows: 1
@@ -250,7 +251,10 @@ when a job has no picture record.
      - each rejection of the format range extensions (monochrome, separate
        colour planes, bit depths of 13 and 17, a PCM bit depth above the
        bit depth, each refused flag of the SPS range extension alone and
-       beside the five transform-skip flags, the SCC extensions, each
+       beside ``persistent_rice_adaptation_enabled_flag``,
+       ``cabac_bypass_alignment_enabled_flag`` beside the five
+       transform-skip flags with and without persistent Rice adaptation,
+       the SCC extensions, each
        refused tool of the PPS range extension, one of them beside a
        transform skip size, ``log2_max_transform_skip_block_size_minus2``
        of 4 and 31 (``HDR_PARAM``), ``init_qp_minus26`` of -51, a
@@ -271,14 +275,26 @@ when a job has no picture record.
        the earlier one in the same job, redefining the transform skip size
        or dropping the range extension, and (``ts_midpic``) sent between
        the two slice segments of the earlier picture
+   * - ``rice``
+     - ``persistent_rice_adaptation_enabled_flag`` alone in 4:2:0 and in
+       4:2:2 and 4:4:4 at every bit depth, beside each transform-skip
+       flag and beside all of them, and turned on and off at successive
+       IDR access units; the model's parse of this set is also compared
+       with ffmpeg's ``trace_headers``
+   * - ``rice_resend``
+     - the VPS, SPS and PPS of the next IDR picture sent after the last
+       slice segment of the earlier one in the same job, with the SPS
+       turning persistent Rice adaptation on or off
 
-The ``crafted``, ``syntax``, ``rext``, ``ts_tools`` and ``ts_resend``
-sets run a second time, and ``errors`` a third, with the window
+The ``crafted``, ``syntax``, ``rext``, ``ts_tools``, ``ts_resend``,
+``rice`` and ``rice_resend`` sets run a second time, and ``errors`` a third, with the window
 withholding its bytes in 60% (30% for ``errors``) of cycles, so that the
 parser also waits for bytes inside its elements.
 
 ``ts_resend`` and ``ts_midpic`` send a PPS again in the job of a picture,
-after its last slice segment and between its two segments. The picture keeps the sets that its first segment
+after its last slice segment and between its two segments, and
+``rice_resend`` sends the next picture's SPS after the last slice segment.
+The picture keeps the sets that its first segment
 activated, as the interface specification states, in the design and in
 the model.
 
@@ -610,24 +626,41 @@ and the record bin counts are checked with ``dv/scripts/record_bins.py``.
    * - 11 of those streams with one tool flag flipped in the SPS or PPS
      - fail or give other CTU records (for the rotation and smoothing flags,
        the same CTU records)
+   * - 46 fixed persistent Rice adaptation streams (three chroma formats,
+       8, 10 and 12 bits, intra and inter, wavefronts with dependent slice
+       segments, tiles, transform-skip tools, large levels) and 32
+       ``--random-rice`` seeds
+     - ffmpeg, header trace, round trip, record bin counts, record rules,
+       ffmpeg's pictures equal to those of the twin stream with the flag
+       written as 0, picture record bit 44 against the header trace, and the
+       summary's Rice parameter fields (cRiceParam 14 and ``StatCoeff`` 56
+       must be reached, ``dv/scripts/rice_records.py``)
    * - ``--range-tool`` streams, unsupported formats and bit depths, PPS
        transform-skip sizes above 32x32, ``CuQpDeltaVal`` just out of range
      - ``HDR_UNSUP``, ``HDR_PARAM`` and ``QP_DELTA`` where the interface
        specification gives them, and decoding without error for the six
-       transform-skip tools
+       transform-skip tools and persistent Rice adaptation
 
 The encoder and the decoder of the model share one syntax walker, so a rule
 that both apply wrongly passes the round trip and is found only by ffmpeg.
 ffmpeg reports few slips in the slice data by itself. It reports a
 ``CuQpDeltaVal`` out of range, which a slip soon produces, so the
-transform-skip streams all code ``cu_qp_delta``. The flipped-flag cases show
+transform-skip streams all code ``cu_qp_delta``. ffmpeg passes most wrong
+Rice parameters silently, so every persistent Rice stream is encoded a second
+time with ``--rice-twin``, which writes the flag as 0 and keeps every level,
+and ffmpeg must decode both to the same pictures. The flipped-flag cases show
 that the decoder reads each tool flag, which the round trip cannot show.
 ``make test_model_mutants`` plants 11 wrong transform-skip rules, one at a
 time, in copies of the model and requires ffmpeg to report at least one of
 the 90 fixed streams that each copy encodes. All 11 are found, the weakest
 (``explicit_rdpcm_dir_flag`` coded after every ``explicit_rdpcm_flag``) in one
 stream only, so a rule that the walker applies to few blocks can pass
-unseen.
+unseen. It also plants 9 wrong persistent Rice rules and requires, for each,
+a message from ffmpeg or pictures other than the twin's in at least one of
+18 large-level Rice streams. A copy that skips the ``StatCoeff`` load at a
+dependent slice segment cannot be found this way, because the walker's
+counters already hold the stored values when a dependent segment starts, so
+that rule is covered only by the RTL tests.
 
 Coverage
 ========
