@@ -534,11 +534,11 @@ stream codes ``cu_qp_delta``.
      - streams
    * - ``rice_tools``
      - small
-     - 7 encoder streams in 4:2:0, 4:2:2 and 4:4:4 at 8, 10 and 12 bits, each
+     - 8 encoder streams in 4:2:0, 4:2:2 and 4:4:4 at 8, 10 and 12 bits, each
        with transform skip and ``cu_transquant_bypass_flag``, some with the
        other transform-skip tools, P and B slices, wavefronts and dependent
-       segments, and three with 90% of their levels from 24576 to 32767
-       (``--large-levels 90``)
+       segments, three with 90% of their levels from 24576 to 32767
+       (``--large-levels 90``) and one with 20%
    * - ``rice_tools_large``
      - large
      - one 10-bit 4:4:4 stream of 16 pictures with the tool and every

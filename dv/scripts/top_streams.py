@@ -1558,6 +1558,8 @@ RICE_TOOLS_CASES = (
     ("444_12_levels", "--seed 406 --width 256 --height 128 --chroma 3 --bitdepth 12 "
      "--persistent-rice --ts-max-log2 5 --bypass --min-cb 5 --depth-intra 0 --depth-inter 0 "
      "--density 90 --qp 4 --inter --frames 3 " + RICE_LEVELS),
+    ("422_8_mid", "--seed 408 --width 128 --height 64 --chroma 2 --persistent-rice --tskip --bypass "
+     "--density 60 --qp 22 --large-levels 20 --frames 2"),
     ("444_10_wpp_dep", "--seed 407 --width 208 --height 120 --ctb 16 --chroma 3 --bitdepth 10 "
      "--persistent-rice --tskip --bypass --wpp --slices 4 --dep-slices --density 70 --escapes"),
 )
