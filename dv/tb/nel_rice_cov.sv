@@ -1,4 +1,4 @@
-// Persistent Rice cover points
+// Persistent Rice walk and cover points
 
 package nel_rice_cov_pkg;
 
