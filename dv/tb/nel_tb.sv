@@ -104,6 +104,10 @@ module nel_tb;
   // bins unhit
   nel_ts_cov_pkg::nel_ts_cover ts_cover = new();
 
+  // Persistent Rice cover points, made at the start for the same reason
+  nel_rice_cov_pkg::nel_rice_cover rice_cover = new();
+  nel_rice_cov_pkg::nel_rice_walk rice_walk = new();
+
   // Engine counters and completion totals summed over the parts of a set
   longint unsigned set_busy, set_bins, set_pf_stall, set_fd_stall, set_rc_stall;
   longint unsigned set_cpl_bins, set_cpl_cycles, set_rec_bytes;
@@ -553,13 +557,40 @@ module nel_tb;
           "every picture and segment start has its first bin, %0d faults", faults));
   endtask
 
-  // Sample the transform-skip cover points from the records the block wrote, then drop the copies
+  // Sample the transform-skip and Rice cover points from the records the block wrote, then drop
+  // the copies
   function automatic void sample_ts(ref nel_job jobs[$]);
     foreach (jobs[i]) begin
       if (jobs[i].got_words.size() == 0) continue;
-      ts_cover.sample_job(jobs[i].got_words);
+      if (nel_ts_cov_pkg::nel_ts_cover::wants(jobs[i].got_words))
+        ts_cover.sample_job(jobs[i].got_words);
+      check_rice(jobs[i]);
       jobs[i].got_words.delete();
     end
+  endfunction
+
+  // Follow the Rice parameters and counters through the records the block wrote, hold them to the
+  // model's figures of the job, and sample the Rice cover points
+  function automatic void check_rice(nel_job job);
+    nel_rice_cov_pkg::nel_rice_figures figures = rice_walk.walk(job.got_words);
+    string names[3] = '{
+        nel_rice_cov_pkg::RICE_MAX, nel_rice_cov_pkg::STAT_MAX, nel_rice_cov_pkg::RICE_ABOVE4
+    };
+    longint found[3] = '{figures.rice_max, figures.stat_max, figures.above4};
+    if (job.exp_error == 0) begin
+      foreach (names[n]) begin
+        check(job.rice_stats.exists(names[n]), $sformatf("%s: model gives %s", job.name, names[n]));
+        if (job.rice_stats.exists(names[n]))
+          check(job.rice_stats[names[n]] == found[n], $sformatf(
+                "%s: %s from the records %0d, model %0d", job.name, names[n], found[n],
+                job.rice_stats[names[n]]));
+      end
+    end
+    if (figures.tool && $test$plusargs("RICE_CARRIED"))
+      check(figures.wpp_carries > 0 && figures.dep_carries > 0, $sformatf(
+            "%s: nonzero counters carried %0d times over a row and %0d times into a dependent segment",
+            job.name, figures.wpp_carries, figures.dep_carries));
+    rice_cover.sample_job(figures);
   endfunction
 
   // A later access unit's header section is written while an earlier picture is still being written
@@ -641,6 +672,7 @@ module nel_tb;
     int unsigned inter = 0;
     int unsigned format = 0;
     int unsigned ts_tools = 0;
+    int unsigned rice = 0;
     int unsigned batch_size = 1;
     int unsigned damage_percent = 0;
     int unsigned read_error_percent = 0;
@@ -657,6 +689,7 @@ module nel_tb;
     void'($value$plusargs("RANDOM_INTER=%d", inter));
     void'($value$plusargs("RANDOM_FORMAT=%d", format));
     void'($value$plusargs("RANDOM_TS=%d", ts_tools));
+    void'($value$plusargs("RANDOM_RICE=%d", rice));
     void'($value$plusargs("RANDOM_BATCH=%d", batch_size));
     void'($value$plusargs("RANDOM_DAMAGE=%d", damage_percent));
     void'($value$plusargs("RANDOM_READ_ERRORS=%d", read_error_percent));
@@ -671,6 +704,7 @@ module nel_tb;
     params.inter_mode = inter != 0;
     params.format_mode = format != 0;
     params.ts_tools_mode = ts_tools != 0;
+    params.rice_mode = rice != 0;
     if (batch_size == 0) batch_size = 1;
     for (int k = 0; k < count; k++) begin
       nel_job jobs[$];
@@ -1190,6 +1224,8 @@ module nel_tb;
 
     if (ts_cover.pictures > 0)
       $display("test %s: transform-skip tools at the ports: %s", test_name, ts_cover.summary());
+    if (rice_cover.pictures > 0)
+      $display("test %s: persistent Rice at the ports: %s", test_name, rice_cover.summary());
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) $fatal(1, "test %s failed", test_name);
     $finish;
