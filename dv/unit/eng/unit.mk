@@ -141,6 +141,40 @@ ENG_MODEL_DAMAGED := \
   levels_range~1~--ctb,32,--escapes,--density,30,--frames,2,--escape-levels,32764,32772~04 \
   levels_prefix~2~--ctb,32,--escapes,--density,30,--frames,2,--escape-levels,32600,34000~06
 
+# Persistent Rice adaptation: name, encoder seed, encoder options, least values of the model's
+# summary fields (the largest over the pictures, and the sum of rice_starts_above4). The streams
+# cover the three chroma formats at 8, 10 and 12 bits, intra and inter, wavefronts and dependent
+# slice segments, transform-skipped and bypassed blocks, and levels that drive cRiceParam to 14
+# and StatCoeff to 56. A StatCoeff of 21 shows a sub-block that started at cRiceParam 5 and one
+# that started at 4 with a first value of at least 48, because a counter moves by at most 1 per
+# sub-block. The test fails when a stream falls short of its values.
+ENG_RICE_LARGE := --persistent-rice,--large-levels,95,--density,90
+ENG_MODEL_RICE := \
+  rice_420b8~501~--width,128,--height,64,--persistent-rice,--qp-delta~stat_coeff_max=5 \
+  rice_420b10inter~502~--width,128,--height,64,--bitdepth,10,--inter,--frames,3,--persistent-rice,--large-levels,10,--qp-delta~rice_max=5,stat_coeff_max=16 \
+  rice_420b12wpp~503~--width,160,--height,96,--ctb,16,--max-tb,4,--bitdepth,12,--wpp,--persistent-rice,--large-levels,40,--qp-delta~rice_max=14,stat_coeff_max=21,rice_starts_above4=1 \
+  rice_422b8wpp~504~--width,160,--height,96,--chroma,2,--wpp,--slices,2,--inter,--frames,2,--persistent-rice,--large-levels,20,--qp-delta~rice_max=5,stat_coeff_max=21,rice_starts_above4=1 \
+  rice_422b10dep~505~--width,160,--height,96,--ctb,16,--max-tb,4,--chroma,2,--bitdepth,10,--slices,5,--dep-slices,--persistent-rice,--large-levels,30,--qp-delta~rice_max=14,stat_coeff_max=21,rice_starts_above4=1 \
+  rice_422b12inter~506~--width,128,--height,64,--chroma,2,--bitdepth,12,--inter,--frames,3,--persistent-rice,--large-levels,15,--qp-delta~rice_max=5,stat_coeff_max=21,rice_starts_above4=1 \
+  rice_444b8ts~507~--width,128,--height,64,--chroma,3,--tskip,--bypass,--ts-max-log2,5,--persistent-rice,--large-levels,60,--qp-delta~rice_max=14,stat_coeff_max=40,rice_starts_above4=1 \
+  rice_444b10wppdep~508~--width,160,--height,96,--chroma,3,--bitdepth,10,--wpp,--slices,3,--dep-slices,--inter,--frames,2,--persistent-rice,--large-levels,25,--qp-delta~rice_max=5,stat_coeff_max=21,rice_starts_above4=1 \
+  rice_444b12max~509~--width,128,--height,64,--chroma,3,--bitdepth,12,$(ENG_RICE_LARGE),--qp-delta~rice_max=14,stat_coeff_max=56,rice_starts_above4=1 \
+  rice_tsall420~510~--width,128,--height,64,--ts-max-log2,5,--bypass,--inter,--frames,3,$(ENG_TS_ALL),--persistent-rice,--large-levels,50~rice_max=5,stat_coeff_max=21,rice_starts_above4=1 \
+  rice_max420inter~511~--width,128,--height,64,--inter,--frames,3,$(ENG_RICE_LARGE),--qp-delta~rice_max=14,stat_coeff_max=56,rice_starts_above4=1 \
+  rice_dep16wpp~512~--width,192,--height,64,--ctb,16,--max-tb,4,--wpp,--slices,6,--dep-slices,--persistent-rice,--large-levels,50,--qp-delta~rice_max=14,stat_coeff_max=21,rice_starts_above4=1
+
+# Damaged streams of persistent Rice adaptation: name, encoder seed, encoder options, error that
+# the model must give, least summary values, and the most bypass ones that end the error bin's
+# prefix in at least one picture (- for none). A prefix of n ones raises PREFIX_LIMIT at cRiceParam
+# 18 - n up to 12, at 13 with n = 4 and at 14 with n = 2, and the bins before it can only lengthen
+# that run, so at most 3 ones show cRiceParam 14 and at most 13 show cRiceParam above 4.
+ENG_MODEL_RICE_DAMAGED := \
+  rice_prefix14~628~--width,128,--height,64,$(ENG_RICE_LARGE),--escape-levels,24576,32800,--frames,1~06~rice_max=14~3 \
+  rice_prefix14_444b12wpp~662~--width,160,--height,96,--chroma,3,--bitdepth,12,--wpp,$(ENG_RICE_LARGE),--escape-levels,24576,32800,--frames,1~06~rice_max=14,stat_coeff_max=21~3 \
+  rice_prefix_ts422b10~648~--width,128,--height,64,--chroma,2,--bitdepth,10,--tskip,--bypass,$(ENG_RICE_LARGE),--escape-levels,28000,33300,--frames,1~06~rice_max=5~13 \
+  rice_prefix_inter420b10~693~--width,128,--height,64,--bitdepth,10,--inter,--frames,2,$(ENG_RICE_LARGE),--escape-levels,26000,34500~06~rice_max=5~9 \
+  rice_range~626~--width,128,--height,64,$(ENG_RICE_LARGE),--escape-levels,24576,32800,--frames,1~04~rice_max=14,stat_coeff_max=56~-
+
 # Encoder streams cut short: name, encoder seed, encoder options, bytes kept. The cut falls
 # in the second picture's slice data, one bin after a TU whose record waits behind the
 # previous TU's coefficient records, so that record must still be written after the OVERRUN.
@@ -224,6 +258,11 @@ eng_natural = for spec in $(1); do \
 	  echo "$$name $(ENG_MODEL_BUILD)/streams/$$name.bin" >>$(2); \
 	done;
 
+# Tool streams that ffmpeg must decode with -err_detect explode without a message, and whose
+# headers must match its trace_headers output field for field
+eng_names = $(foreach spec,$(1),$(firstword $(subst ~, ,$(spec))))
+ENG_MODEL_LEGAL = $(filter ts_%,$(call eng_names,$(ENG_MODEL_RANDOM))) $(call eng_names,$(ENG_MODEL_RICE))
+
 ENG_MODEL_MANIFEST := $(ENG_MODEL_BUILD)/streams.txt
 ENG_MODEL_BS_MANIFEST := $(ENG_MODEL_BUILD)/bs_errors.txt
 
@@ -231,7 +270,7 @@ $(ENG_MODEL_BUILD)/files.f: $(ENG_MODEL_RTL) $(ENG_MODEL_DV) dv/unit/eng/unit.mk
 	@mkdir -p $(dir $@)
 	@{ echo "+incdir+$(ROOT)/rtl/include"; for f in $(ENG_MODEL_RTL) $(ENG_MODEL_DV); do echo $(ROOT)/$$f; done; } >$@
 
-$(ENG_MODEL_MANIFEST): $(NELMODEL) dv/unit/eng/unit.mk
+$(ENG_MODEL_MANIFEST): $(NELMODEL) dv/unit/eng/unit.mk dv/scripts/rice_reach.py dv/scripts/hdr_compare.py
 	@mkdir -p $(ENG_MODEL_BUILD)/streams
 	@command -v ffmpeg >/dev/null || { echo "test_eng_model: ffmpeg not found"; exit 1; }
 	@rm -f $@.new; cd $(ENG_MODEL_BUILD)/streams && \
@@ -248,6 +287,31 @@ $(ENG_MODEL_MANIFEST): $(NELMODEL) dv/unit/eng/unit.mk
 	  $(NELMODEL) encode --seed $$seed $$opts -o $$name.bin >/dev/null || exit 1; \
 	  echo "$$name $(ENG_MODEL_BUILD)/streams/$$name.bin expect=$$4" >>$@.new; \
 	done; \
+	for spec in $(ENG_MODEL_RICE); do \
+	  set -- $$(echo "$$spec" | tr '~' ' '); name=$$1; seed=$$2; opts=$$(echo "$$3" | tr ',' ' '); \
+	  echo "test_eng_model: making Rice stream $$name, seed $$seed, $$opts"; \
+	  $(NELMODEL) encode --seed $$seed $$opts -o $$name.bin >/dev/null || exit 1; \
+	  python3 $(ROOT)/dv/scripts/rice_reach.py --model $(NELMODEL) $$(echo ",$$4" | sed 's/,/ --least /g') \
+	    $$name.bin || exit 1; \
+	  echo "$$name $(ENG_MODEL_BUILD)/streams/$$name.bin" >>$@.new; \
+	done; \
+	for spec in $(ENG_MODEL_RICE_DAMAGED); do \
+	  set -- $$(echo "$$spec" | tr '~' ' '); name=$$1; seed=$$2; opts=$$(echo "$$3" | tr ',' ' '); \
+	  echo "test_eng_model: making damaged Rice stream $$name, seed $$seed, $$opts"; \
+	  $(NELMODEL) encode --seed $$seed $$opts -o $$name.bin >/dev/null || exit 1; \
+	  ones=; [ "$$6" = - ] || ones="--prefix-ones $$6"; \
+	  python3 $(ROOT)/dv/scripts/rice_reach.py --model $(NELMODEL) $$(echo ",$$5" | sed 's/,/ --least /g') $$ones \
+	    $$name.bin || exit 1; \
+	  echo "$$name $(ENG_MODEL_BUILD)/streams/$$name.bin expect=$$4" >>$@.new; \
+	done; \
+	for name in $(ENG_MODEL_LEGAL); do \
+	  msg=$$(ffmpeg -nostdin -v error -err_detect explode -i $$name.bin -f null - 2>&1) || msg="failed $$msg"; \
+	  [ -z "$$msg" ] || { echo "test_eng_model: ffmpeg on $$name: $$(echo "$$msg" | head -n 1)"; exit 1; }; \
+	  python3 $(ROOT)/dv/scripts/hdr_compare.py --model $(NELMODEL) $$name.bin >$$name.hdr.log 2>&1 || \
+	    { echo "test_eng_model: headers of $$name differ from ffmpeg's, log $(ENG_MODEL_BUILD)/streams/$$name.hdr.log"; \
+	      exit 1; }; \
+	done; \
+	echo "test_eng_model: ffmpeg decodes the $(words $(ENG_MODEL_LEGAL)) tool streams silently and their headers match"; \
 	for spec in $(ENG_MODEL_CUT); do \
 	  set -- $$(echo "$$spec" | tr '~' ' '); name=$$1; seed=$$2; opts=$$(echo "$$3" | tr ',' ' '); \
 	  echo "test_eng_model: making cut stream $$name, seed $$seed, $$opts, first $$4 bytes"; \
@@ -267,10 +331,11 @@ $(ENG_MODEL_MANIFEST): $(NELMODEL) dv/unit/eng/unit.mk
 	@mv $@.new $@
 
 # Runs of the engine test, one simulation each: the QP 22 and QP 37 throughput sets, the other
-# libx265 streams, the encoder streams with the descriptor read errors, and the bitstream read
-# errors. The streams are split over these simulations, because in Verilator one simulation of
-# them all needs more than half of the coverage run's time limit, which a loaded machine exceeds.
-ENG_MODEL_RUNS = set_q22 set_q37 natural encoder
+# libx265 streams, the encoder streams with the descriptor read errors, the streams of persistent
+# Rice adaptation, and the bitstream read errors. The streams are split over these simulations,
+# because in Verilator one simulation of them all needs more than half of the coverage run's time
+# limit, which a loaded machine exceeds. Give ENG_MODEL_RUNS on the command line to run some of them.
+ENG_MODEL_RUNS ?= set_q22 set_q37 natural encoder rice bs_errors
 ENG_MODEL_NATURAL_NAMES = $(foreach spec,$(ENG_MODEL_NATURAL),$(firstword $(subst ~, ,$(spec))))
 ENG_MODEL_SHOW := ^(stream|perf|FAIL|transform-skip|[0-9]+ (passed|streams))|Error|error
 ENG_MODEL_BS_SHOW := ^(stream .*FAILED|.*stops segment.*FAILED|FAIL|bitstream read errors|[0-9]+ (passed|streams))|Error|error
@@ -283,18 +348,23 @@ eng_model_run = { $(call sim_run,tb_eng_model,$(ENG_MODEL_BUILD)/files.f,$(MODEL
 .PHONY: test_eng_model
 test_eng_model: $(ENG_MODEL_BUILD)/files.f $(ENG_MODEL_MANIFEST)
 	@mkdir -p $(ENG_MODEL_BUILD)/diff
-	@cd $(ENG_MODEL_BUILD) && rm -f $(addsuffix .txt,$(ENG_MODEL_RUNS)) && \
+	@cd $(ENG_MODEL_BUILD) && rm -f set_q22.txt set_q37.txt natural.txt encoder.txt rice.txt \
+	  $(addsuffix .status,$(ENG_MODEL_RUNS)) && \
 	awk -v natural="$(ENG_MODEL_NATURAL_NAMES)" ' \
 	  BEGIN { count = split(natural, names, " "); for (i = 1; i <= count; i++) libx265[names[i]] = 1 } \
-	  { run = !($$1 in libx265) ? "encoder" : $$1 ~ /_q22_gop$$/ ? "set_q22" : $$1 ~ /_q37_gop$$/ ? "set_q37" : "natural"; \
+	  { run = $$1 ~ /^rice_/ ? "rice" : !($$1 in libx265) ? "encoder" : \
+	      $$1 ~ /_q22_gop$$/ ? "set_q22" : $$1 ~ /_q37_gop$$/ ? "set_q37" : "natural"; \
 	    print > (run ".txt") }' $(ENG_MODEL_MANIFEST)
 	@for run in $(ENG_MODEL_RUNS); do \
-	  echo "test_eng_model: engine against the reference model, $$run streams, seed $(SEED)"; \
-	  $(call eng_model_run,$$run,$(ENG_MODEL_BUILD)/$$run.txt,$(ENG_MODEL_SHOW)); \
+	  if [ $$run = bs_errors ]; then \
+	    echo "test_eng_model: bitstream read errors, seed $(SEED)"; \
+	    $(call eng_model_run,$$run,$(ENG_MODEL_BUILD)/$$run.txt,$(ENG_MODEL_BS_SHOW)); \
+	  else \
+	    echo "test_eng_model: engine against the reference model, $$run streams, seed $(SEED)"; \
+	    $(call eng_model_run,$$run,$(ENG_MODEL_BUILD)/$$run.txt,$(ENG_MODEL_SHOW)); \
+	  fi; \
 	done; true
-	@echo "test_eng_model: bitstream read errors, seed $(SEED)"
-	@$(call eng_model_run,bs_errors,$(ENG_MODEL_BS_MANIFEST),$(ENG_MODEL_BS_SHOW)); true
-	@status=0; for run in $(ENG_MODEL_RUNS) bs_errors; do \
+	@status=0; for run in $(ENG_MODEL_RUNS); do \
 	  if test "$$(cat $(ENG_MODEL_BUILD)/$$run.status)" = 0 && \
 	     grep -q "^[1-9][0-9]* passed, 0 failed" $(ENG_MODEL_BUILD)/$$run.log; then :; else \
 	    echo "test_eng_model: run $$run FAILED, log $(ENG_MODEL_BUILD)/$$run.log"; status=1; fi; \
