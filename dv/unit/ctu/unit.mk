@@ -258,3 +258,12 @@ CTU_RANDOM += \
   rts_deep~23~--ctb,64,--width,192,--height,128,--min-cb,3,--min-tb,2,--max-tb,5,--depth-intra,4,--ts-max-log2,4,--implicit-rdpcm~+min_implicit=1,+min_large_ts=1 \
   rts_explicit~11~--inter,--frames,3,--ctb,32,--qp,5,--density,80,--explicit-rdpcm,--tskip~+min_explicit=1 \
   $(foreach seed,201 202 203 204 205 206 207 208,rts_rand$(seed)~$(seed)~--random-format,--random-ts-tools)
+
+# Persistent Rice adaptation changes only the residual bins, which the testbench plays, so the replay
+# must pass on those streams as on any other: wavefronts, dependent slice segments, transform skip
+# and bypassed CUs with large levels, and random streams that draw the flag on (seeds 302, 303 and 311)
+CTU_RANDOM += \
+  rrice_wpp~503~--width,160,--height,96,--ctb,16,--max-tb,4,--bitdepth,12,--wpp,--persistent-rice,--large-levels,40,--qp-delta \
+  rrice_dep~505~--width,160,--height,96,--ctb,16,--max-tb,4,--chroma,2,--bitdepth,10,--slices,5,--dep-slices,--persistent-rice,--large-levels,30,--qp-delta \
+  rrice_ts444~507~--width,128,--height,64,--chroma,3,--tskip,--bypass,--ts-max-log2,5,--persistent-rice,--large-levels,60,--qp-delta,--inter,--frames,2 \
+  $(foreach seed,302 303 311,rrice_rand$(seed)~$(seed)~--random-format,--random-ts-tools,--random-rice)
