@@ -127,7 +127,7 @@ not built.
      - Persistent Rice adaptation with ``StatCoeff[2]`` at 16 starts a sub-block at k = 4, and a first level of 60 raises k to 5. An update capped at 4, as in version 1, reads the next code with the wrong k and the slice loses sync.
      - high
      - The sub-block starts at ``StatCoeff[sbType] / 4`` and raises k without a cap when ``persistent_rice_adaptation_enabled_flag`` is 1, as in H.265 9.3.3.11. Not built: the flag is rejected.
-     - ``rext_headers`` and ``test_hdr`` (the flag on is rejected with ``HDR_UNSUP``). The test of the fix comes with the tool.
+     - ``test_eng_model`` (the ``rice_`` streams, whose counters reach 21 or more, with wavefronts and dependent slice segments in some, so that a sub-block starts at k = 4 with a first value of at least 48 and a later one starts at k = 5, as the model's summary shows) and ``test_ctu_random`` (the ``rrice_`` replays).
    * - X2
      - A 4:4:4 CU of 64x64 split down to 4x4 transform blocks codes ``cbf_cb`` at transform depth 4 with ctxInc 4, which a four-entry cbf group does not have, so it reads a neighbouring element's context.
      - high
@@ -142,7 +142,7 @@ not built.
      - With k = 4, or k = 14 under persistent adaptation, 22 to 32 prefix ones give a suffix of 33 bits or more. A 32-bit accumulator wraps and a damaged code lands on a small legal level.
      - medium
      - A code whose level cannot fit the coefficient range raises ``PREFIX_LIMIT`` at the prefix bin that shows it, for any Rice parameter, so nothing is accumulated past the register width. Built for every accepted stream.
-     - ``test_res_wrap`` and ``random_level_wrap`` in ``test_top``. The persistent-adaptation and extended-precision cases come with those tools.
+     - ``test_res_wrap`` and ``random_level_wrap`` in ``test_top``, and for persistent adaptation ``test_res_wrap`` and the damaged ``rice_prefix`` streams of ``test_eng_model``, which raise ``PREFIX_LIMIT`` at k = 14 and at k above 4 at the bin of the model. The extended-precision case comes with that tool.
    * - X5
      - After alignment the range is 256, but the next bypass bins still come from the offset register. Reading them as raw stream bits returns the wrong first bins.
      - medium

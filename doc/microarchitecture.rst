@@ -1627,7 +1627,10 @@ streams with the tools, with and without ``cu_transquant_bypass_flag``, in
 every chroma format and with the tools drawn per stream. A stream given
 ``+min_implicit``, ``+min_explicit`` or ``+min_large_ts`` fails unless it
 hands over that many blocks with implicit RDPCM, with explicit RDPCM or
-with transform skip above 4x4. The ``hand`` streams of ``make
+with transform skip above 4x4. The ``rrice_`` streams replay streams with
+persistent Rice adaptation, with wavefronts, dependent slice segments,
+transform skip and bypassed CUs, whose residual bins the testbench plays
+like any others. The ``hand`` streams of ``make
 test_ctu_random`` run with ``+rec_floor=24``, which keeps the testbench's
 record FIFO at the ``rec_afull`` threshold, so every word that leaves the
 queue raises ``rec_afull`` in the next cycle. They reach handoffs whose TU
@@ -1955,15 +1958,19 @@ these streams. For each stream the test prints the bins per busy cycle and the
 when one of them decodes fewer than 1.0 (QP 22) or 0.8 (QP 37) bins per
 busy cycle, or when a QP 22 stream stalls on prefetch in 10% or more of its
 busy cycles. The libx265 streams measure 0.91 to 1.76 bins per busy cycle.
-The streams run in four simulations of the target: one for each throughput
-set, one for the other libx265 streams, and one for the encoder streams and
-the descriptor read errors. In Verilator a single simulation of them all
-needs more than half of the coverage run's time limit.
+The streams run in five simulations of the target: one for each throughput
+set, one for the other libx265 streams, one for the encoder streams and
+the descriptor read errors, and one for the streams of persistent Rice
+adaptation (``rice_``), which the verification document describes. In
+Verilator a single simulation of them all needs more than half of the
+coverage run's time limit. ``ENG_MODEL_RUNS`` on the make command line
+selects some of the simulations (``set_q22``, ``set_q37``, ``natural``,
+``encoder``, ``rice`` and ``bs_errors``).
 
 Eight clean streams (``ENG_MODEL_BS_ERRORS``: 64x64 intra, six slices,
 dependent slices, wavefronts, non-uniform tiles, PCM at 10 bits, P and B
 pictures, and 4:4:4) also take bitstream read errors, 205 runs in all, in a
-fifth simulation of the same target. A clean run counts the stream's
+sixth simulation of the same target. A clean run counts the stream's
 bitstream beats, and each run then answers one beat drawn from the seed
 with an error response, so the error reaches
 the engine at a different bin each time. Two more runs (``slices6_hold``)

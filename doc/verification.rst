@@ -464,7 +464,8 @@ the slice data mostly as a ``CuQpDeltaVal`` out of range.
        ``dv/unit/eng/unit.mk``) with each tool alone and all together, in the
        three chroma formats at 8, 10 and 12 bits, intra and inter, with
        wavefronts and several slices in some, transform skip up to 4x4,
-       8x8, 16x16 and 32x32, and bypassed CUs in some
+       8x8, 16x16 and 32x32, and bypassed CUs in some, each decoded by
+       ffmpeg and compared with its header trace when the test makes it
 
 ``random_ts_damaged_end`` and ``random_ts_damaged_pcm`` replay two streams
 of a longer run of the random test with damaged slice data, in which the
@@ -496,6 +497,139 @@ transform-skip context in transform-skipped and bypassed blocks,
 ``explicit_rdpcm_flag`` 0 and 1 with each direction in both kinds of block,
 and a sub-block in which implicit RDPCM turns sign hiding off where
 ``signHidden`` would otherwise be 1. ``dv/tb/README.rst`` lists the bins.
+
+Engine tests of persistent Rice adaptation
+==========================================
+
+``make test_eng_model`` runs the streams of persistent Rice adaptation
+(``ENG_MODEL_RICE`` and ``ENG_MODEL_RICE_DAMAGED`` in
+``dv/unit/eng/unit.mk``) in a simulation of their own, which you can run
+alone with ``ENG_MODEL_RUNS=rice``. They come from the model's encoder with
+``--persistent-rice``, on fixed seeds, and the test compares every record
+and completion with the model, as for the other streams. Most of them take
+``--large-levels``, which replaces a share of the levels by levels of 24576
+to 32767, so that the counters climb.
+
+The test makes sure the streams do what they are made for. When it makes
+them, ``dv/scripts/rice_reach.py`` decodes each stream with the model and
+fails the test unless the summary fields ``rice_max`` and
+``stat_coeff_max`` (largest over the pictures) and ``rice_starts_above4``
+(summed) reach the least values listed with the stream. Because a counter
+moves by at most 1 per sub-block, a ``stat_coeff_max`` of 21 or more shows
+a sub-block that started at cRiceParam 5, and one that started at 4 with a
+first value of at least 48, which raises the next code of that sub-block
+to 5 (design review X1). ffmpeg must decode every clean stream with
+``-err_detect explode`` without a message, and the model's headers must
+match ffmpeg's ``trace_headers`` output field for field. Every clean
+stream codes ``cu_qp_delta``, so that a Rice parameter that the model and
+ffmpeg derive differently soon shows as a ``CuQpDeltaVal`` out of range. The
+same check runs on the 19 ``ts_`` streams of the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - settings
+     - least values asserted
+     - reached
+   * - ``rice_420b8``
+     - 4:2:0, 8 bits, intra, levels of the default draws
+     - StatCoeff 5
+     - cRiceParam 4, StatCoeff 12
+   * - ``rice_420b10inter``
+     - 4:2:0, 10 bits, P and B, 10% large levels
+     - cRiceParam 5, StatCoeff 16
+     - cRiceParam 6, StatCoeff 17
+   * - ``rice_420b12wpp``
+     - 4:2:0, 12 bits, wavefronts, 16x16 CTBs, 40%
+     - cRiceParam 14, StatCoeff 21, one start above 4
+     - cRiceParam 14, StatCoeff 55, 202 starts above 4
+   * - ``rice_422b8wpp``
+     - 4:2:2, 8 bits, wavefronts, two slices, P and B, 20%
+     - cRiceParam 5, StatCoeff 21, one start above 4
+     - cRiceParam 9, StatCoeff 25, 38 starts
+   * - ``rice_422b10dep``
+     - 4:2:2, 10 bits, five dependent slice segments, 16x16 CTBs, 30%
+     - cRiceParam 14, StatCoeff 21, one start above 4
+     - cRiceParam 14, StatCoeff 51, 252 starts
+   * - ``rice_422b12inter``
+     - 4:2:2, 12 bits, P and B, 15%
+     - cRiceParam 5, StatCoeff 21, one start above 4
+     - cRiceParam 7, StatCoeff 23, 28 starts
+   * - ``rice_444b8ts``
+     - 4:4:4, 8 bits, transform skip up to 32x32 and bypassed CUs, 60%
+     - cRiceParam 14, StatCoeff 40, one start above 4
+     - cRiceParam 14, StatCoeff 43, 120 starts
+   * - ``rice_444b10wppdep``
+     - 4:4:4, 10 bits, wavefronts with dependent slice segments, P and B, 25%
+     - cRiceParam 5, StatCoeff 21, one start above 4
+     - cRiceParam 12, StatCoeff 36, 128 starts
+   * - ``rice_444b12max``
+     - 4:4:4, 12 bits, intra, 95% large levels at 90% density
+     - cRiceParam 14, StatCoeff 56, one start above 4
+     - cRiceParam 14, StatCoeff 56, 248 starts
+   * - ``rice_tsall420``
+     - 4:2:0, every transform-skip tool and bypassed CUs, P and B, 50%
+     - cRiceParam 5, StatCoeff 21, one start above 4
+     - cRiceParam 9, StatCoeff 24, 16 starts
+   * - ``rice_max420inter``
+     - 4:2:0, P and B, 95% at 90% density
+     - cRiceParam 14, StatCoeff 56, one start above 4
+     - cRiceParam 14, StatCoeff 56, 523 starts
+   * - ``rice_dep16wpp``
+     - 4:2:0, wavefronts with six dependent slice segments, 16x16 CTBs, 50%
+     - cRiceParam 14, StatCoeff 21, one start above 4
+     - cRiceParam 14, StatCoeff 44, 103 starts
+
+The damaged streams draw their large levels from a range that reaches past
+32768 (``--escape-levels``), so a picture fails once a counter has climbed.
+The test checks that the model gives the listed error for every picture,
+and compares the design's error, error CTU and bin count with it. For a
+``PREFIX_LIMIT`` stream ``rice_reach.py`` also reads the model's bin trace
+and requires that at least one picture ends on a run of at most N bypass
+bins equal to 1. The prefix that raises the error has 18 - cRiceParam ones
+up to cRiceParam 12, 4 at 13 and 2 at 14, and the bins before it can only
+lengthen the run, so a run of at most 3 shows cRiceParam 14 and a run of at
+most 13 shows cRiceParam above 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - settings
+     - error
+     - Rice parameter at the error
+   * - ``rice_prefix14``
+     - 4:2:0, 8 bits, one picture, levels of 24576 to 32800
+     - ``PREFIX_LIMIT``
+     - 14 (run of 2)
+   * - ``rice_prefix14_444b12wpp``
+     - 4:4:4, 12 bits, wavefronts, one picture, 24576 to 32800
+     - ``PREFIX_LIMIT``
+     - 14 (run of 2)
+   * - ``rice_prefix_ts422b10``
+     - 4:2:2, 10 bits, transform skip and bypassed CUs, 28000 to 33300
+     - ``PREFIX_LIMIT``
+     - 5 or more (run of 13)
+   * - ``rice_prefix_inter420b10``
+     - 4:2:0, 10 bits, P picture, 26000 to 34500
+     - ``PREFIX_LIMIT``
+     - 9 or more in the P picture (run of 9)
+   * - ``rice_range``
+     - 4:2:0, 8 bits, one picture, 24576 to 32800, StatCoeff 56 reached
+     - ``LEVEL_RANGE``
+     - not asserted
+
+``make test_ctu_random`` replays six streams with the tool (``rrice_``),
+three of the settings above and three random streams that draw it on.
+
+Some facts are not asserted. ``stat_coeff_max`` is the largest of the four
+counters, so the test does not show that the transform-skipped and bypassed
+counters (odd ``sbType``) climb. No field shows a counter at a wavefront or
+dependent slice segment storage point, so the carry is checked only by the
+records, which differ from the model's when a counter is carried wrongly
+and a later sub-block starts from it. Nor does any field show that a
+sub-block which raised its counter at cRiceParam 4 held a second code.
 
 Reference model checks
 ======================
