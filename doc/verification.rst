@@ -620,6 +620,11 @@ most 13 shows cRiceParam above 4.
      - ``LEVEL_RANGE``
      - not asserted
 
+``rice_444b10wppdep`` also takes bitstream read errors at ten drawn beats
+(``rice_wppdep_bs``, in the simulation of the bitstream read errors), so
+segments stop while their counters are in use and the next segment must
+start from cleared or restored counters.
+
 ``make test_ctu_random`` replays six streams with the tool (``rrice_``),
 three of the settings above and three random streams that draw it on.
 

@@ -219,6 +219,8 @@ ENG_MODEL_ERRORS := \
 # of slices6 abort the segment while the residual unit holds a sub-block for its range check and
 # the record writer still writes that sub-block's record. Beats 120 and 121 of tsrc64_444b8_q22
 # fail in the second picture's range while the first picture still decodes its last bytes.
+# rice_wppdep_bs stops segments whose StatCoeff counters are in use, with wavefronts and
+# dependent slice segments, and the next segment must start from cleared or restored counters.
 ENG_MODEL_BS_ERRORS := \
   tsrc64_bs~tsrc64_q22~40 \
   slices6_bs~slices6~40 \
@@ -228,6 +230,7 @@ ENG_MODEL_BS_ERRORS := \
   pcm16b10_bs~pcm16b10~20 \
   inter32_bs~inter32~15 \
   tsrc64_444b8_bs~tsrc64_444b8_q22~15 \
+  rice_wppdep_bs~rice_444b10wppdep~10 \
   slices6_hold~slices6~@46:60 \
   tsrc64_444b8_ahead~tsrc64_444b8_q22~@120:121
 
