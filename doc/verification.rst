@@ -583,6 +583,8 @@ same check runs on the 19 ``ts_`` streams of the test.
 
 The damaged streams draw their large levels from a range that reaches past
 32768 (``--escape-levels``), so a picture fails once a counter has climbed.
+Their headers must match ffmpeg's, but ffmpeg does not check the level
+range, so its silence on them would show nothing.
 The test checks that the model gives the listed error for every picture,
 and compares the design's error, error CTU and bin count with it. For a
 ``PREFIX_LIMIT`` stream ``rice_reach.py`` also reads the model's bin trace

@@ -165,7 +165,7 @@ ENG_MODEL_RICE := \
 
 # Damaged streams of persistent Rice adaptation: name, encoder seed, encoder options, error that
 # the model must give, least summary values, and the most bypass ones that end the error bin's
-# prefix in at least one picture (- for none). A prefix of n ones raises PREFIX_LIMIT at cRiceParam
+# prefix in at least one picture (- for none). Their headers must match ffmpeg's. A prefix of n ones raises PREFIX_LIMIT at cRiceParam
 # 18 - n up to 12, at 13 with n = 4 and at 14 with n = 2, and the bins before it can only lengthen
 # that run, so at most 3 ones show cRiceParam 14 and at most 13 show cRiceParam above 4.
 ENG_MODEL_RICE_DAMAGED := \
@@ -305,6 +305,9 @@ $(ENG_MODEL_MANIFEST): $(NELMODEL) dv/unit/eng/unit.mk dv/scripts/rice_reach.py 
 	  ones=; [ "$$6" = - ] || ones="--prefix-ones $$6"; \
 	  python3 $(ROOT)/dv/scripts/rice_reach.py --model $(NELMODEL) $$(echo ",$$5" | sed 's/,/ --least /g') $$ones \
 	    $$name.bin || exit 1; \
+	  python3 $(ROOT)/dv/scripts/hdr_compare.py --model $(NELMODEL) $$name.bin >$$name.hdr.log 2>&1 || \
+	    { echo "test_eng_model: headers of $$name differ from ffmpeg's, log $(ENG_MODEL_BUILD)/streams/$$name.hdr.log"; \
+	      exit 1; }; \
 	  echo "$$name $(ENG_MODEL_BUILD)/streams/$$name.bin expect=$$4" >>$@.new; \
 	done; \
 	for name in $(ENG_MODEL_LEGAL); do \
