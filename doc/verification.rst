@@ -654,6 +654,34 @@ records, which differ from the model's when a counter is carried wrongly
 and a later sub-block starts from it. Nor does any field show that a
 sub-block which raised its counter at cRiceParam 4 held a second code.
 
+To see whether the records expose those rules, the ``rice_`` streams were
+decoded once by hand with copies of the model, each with one rule planted
+wrong, and compared with the records and completions of the model. Each
+planted rule changed the results of at least one stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule planted in the copy
+     - streams whose results changed
+   * - counters cleared instead of loaded at the wavefront point
+     - the four clean streams with wavefronts
+   * - counters not saved at the wavefront point
+     - the same four
+   * - counters cleared instead of loaded at a dependent slice segment
+     - ``rice_422b10dep``, ``rice_444b10wppdep``, ``rice_dep16wpp``
+   * - ``sbType`` without its transform-skip and bypass term, or with
+       transform skip only
+     - ``rice_444b8ts``, ``rice_tsall420``
+   * - cRiceParam capped at 4 within a sub-block
+     - all 17
+   * - counter updated from the level instead of the code value
+     - 12 of the 17
+   * - counter never lowered
+     - 15 of the 17
+   * - counter held at 55
+     - ``rice_444b12max``, ``rice_max420inter``, ``rice_range``
+
 Reference model checks
 ======================
 
