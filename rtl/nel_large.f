@@ -62,6 +62,7 @@ rtl/eng/nel_feed.v
 rtl/eng/nel_res.v
 rtl/eng/nel_res_byp.v
 rtl/eng/nel_res_byp_level.v
+rtl/eng/nel_res_stat.v
 rtl/eng/nel_res_byp_suffix.v
 rtl/eng/nel_res_byp_walk.v
 rtl/eng/nel_res_cand.v

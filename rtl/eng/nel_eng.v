@@ -233,6 +233,13 @@ module nel_eng #(
   wire implicit_rdpcm_enabled = pic_words[128+`NEL_PIC_W2_IMPLICIT];
   wire explicit_rdpcm_enabled = pic_words[128+`NEL_PIC_W2_EXPLICIT];
   wire [1:0] log2_max_ts_minus2 = pic_words[128+`NEL_PIC_W2_TS_MAX_LSB+:2];
+  wire rice_persist = pic_words[128+44];
+
+  // StatCoeff counters of nel_ctx, through nel_bin
+  wire [4*`NEL_STAT_W-1:0] stat_coeff;
+  wire stat_wr_en;
+  wire [1:0] stat_wr_idx;
+  wire [`NEL_STAT_W-1:0] stat_wr_value;
 
   // Segment fields
   wire [17:0] seg_addr_rs = seg_word0[37:20];
@@ -458,6 +465,10 @@ module nel_eng #(
       .by_seg_last  (by_seg_last),
       .seg_qp       (seg_qp),
       .init_type    (init_type),
+      .stat_coeff   (stat_coeff),
+      .stat_wr_en   (stat_wr_en),
+      .stat_wr_idx  (stat_wr_idx),
+      .stat_wr_value(stat_wr_value),
       .c0_op        (c0_op),
       .c0_ctx       (c0_ctx),
       .c0_n         (c0_n),
@@ -609,6 +620,11 @@ module nel_eng #(
       .tb_ts_ctx    (tb_ts_ctx),
       .tb_explicit  (tb_explicit),
       .tb_implicit  (tb_implicit),
+      .rice_persist (rice_persist),
+      .stat_coeff   (stat_coeff),
+      .stat_wr_en   (stat_wr_en),
+      .stat_wr_idx  (stat_wr_idx),
+      .stat_wr_value(stat_wr_value),
       .tb_done      (tb_done),
       .res_err      (res_err),
       .res_err_code (res_err_code),

@@ -4,45 +4,50 @@
 module nel_res #(
     parameter TAIL_OVERLAP = 0
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  abort,
-    input  wire                  tb_valid,
-    input  wire [           2:0] tb_log2,
-    input  wire [           1:0] tb_cidx,
-    input  wire                  tb_lower,
-    input  wire [           1:0] tb_scan,
-    input  wire                  tb_ts_allowed,
-    input  wire                  tb_bypass,
-    input  wire                  tb_sdh,
-    input  wire                  tb_ts_ctx,
-    input  wire                  tb_explicit,
-    input  wire                  tb_implicit,
-    output wire                  tb_done,
-    output wire                  res_err,
-    output wire [           7:0] res_err_code,
-    output wire [ `NEL_OP_W-1:0] res_c0_op,
-    output wire [`NEL_CTX_W-1:0] res_c0_ctx,
-    output wire [           2:0] res_c0_n,
-    output wire [ `NEL_OP_W-1:0] res_c1_op,
-    output wire [`NEL_CTX_W-1:0] res_c1_ctx,
-    output wire [           2:0] res_c1_n,
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     abort,
+    input  wire                     tb_valid,
+    input  wire [              2:0] tb_log2,
+    input  wire [              1:0] tb_cidx,
+    input  wire                     tb_lower,
+    input  wire [              1:0] tb_scan,
+    input  wire                     tb_ts_allowed,
+    input  wire                     tb_bypass,
+    input  wire                     tb_sdh,
+    input  wire                     tb_ts_ctx,
+    input  wire                     tb_explicit,
+    input  wire                     tb_implicit,
+    input  wire                     rice_persist,
+    input  wire [4*`NEL_STAT_W-1:0] stat_coeff,
+    output wire                     stat_wr_en,
+    output wire [              1:0] stat_wr_idx,
+    output wire [  `NEL_STAT_W-1:0] stat_wr_value,
+    output wire                     tb_done,
+    output wire                     res_err,
+    output wire [              7:0] res_err_code,
+    output wire [    `NEL_OP_W-1:0] res_c0_op,
+    output wire [   `NEL_CTX_W-1:0] res_c0_ctx,
+    output wire [              2:0] res_c0_n,
+    output wire [    `NEL_OP_W-1:0] res_c1_op,
+    output wire [   `NEL_CTX_W-1:0] res_c1_ctx,
+    output wire [              2:0] res_c1_n,
     // S2 operation, read by the bound checker; the phase already names it
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ `NEL_OP_W-1:0] s2_op,
+    input  wire [    `NEL_OP_W-1:0] s2_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                  s2_fire,
-    input  wire                  s2_bin,
-    input  wire [           3:0] s2_byp_bits,
-    input  wire [           2:0] s2_byp_n,
-    output wire [           2:0] res_byp_used,
-    output wire                  res_byp_done,
-    output wire                  res_rec_valid,
-    output wire [           1:0] res_rec_kind,
-    output wire [          63:0] res_rec_data,
-    output wire                  res_rec_last,
-    output wire                  res_rec_busy,
-    input  wire                  rec_afull
+    input  wire                     s2_fire,
+    input  wire                     s2_bin,
+    input  wire [              3:0] s2_byp_bits,
+    input  wire [              2:0] s2_byp_n,
+    output wire [              2:0] res_byp_used,
+    output wire                     res_byp_done,
+    output wire                     res_rec_valid,
+    output wire [              1:0] res_rec_kind,
+    output wire [             63:0] res_rec_data,
+    output wire                     res_rec_last,
+    output wire                     res_rec_busy,
+    input  wire                     rec_afull
 );
 
   `include "nel_res_phase.vh"
@@ -111,13 +116,16 @@ module nel_res #(
   wire pend_valid;
   wire [3:0] pend_rank;
   wire [5:0] pend_prefix;
-  wire [2:0] pend_rice;
+  wire [3:0] pend_rice;
   wire [15:0] pend_acc;
   wire [1:0] pend_base;
   wire prefix_err;
   wire [1:0] bank_free;
   wire rec_idle;
   wire level_err;
+  wire persist;
+  wire [3:0] start_rice;
+  wire [14:0] start_rice_hot;
 
   // Positions and significance pass
   wire [3:0] sn;
@@ -597,6 +605,29 @@ module nel_res #(
       .hidden      (hidden)
   );
 
+  // Pick the StatCoeff counter by component and by transform skip or bypass
+  wire [1:0] sb_type = {cidx_reg == 2'd0, bypass_reg || ts_flag_reg};
+
+  nel_res_stat u_stat (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clr           (abort),
+      .block_load    (blk_start),
+      .rice_persist  (rice_persist),
+      .stat_coeff    (stat_coeff),
+      .sb_type       (sb_type),
+      .subblock_load (rem_load),
+      .level_valid   (pend_valid),
+      .level_prefix  (pend_prefix),
+      .level_suffix  (pend_acc),
+      .persist       (persist),
+      .start_rice    (start_rice),
+      .start_rice_hot(start_rice_hot),
+      .stat_wr_en    (stat_wr_en),
+      .stat_wr_idx   (stat_wr_idx),
+      .stat_wr_value (stat_wr_value)
+  );
+
   nel_res_byp u_byp (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -614,6 +645,9 @@ module nel_res #(
       .remaining_up           (load_up),
       .remaining_greater1_rank(g1first_reg),
       .remaining_greater1_any (any_g1_reg),
+      .rice_persist           (persist),
+      .start_rice             (start_rice),
+      .start_rice_hot         (start_rice_hot),
       .byp_used               (byp_used),
       .byp_done               (byp_done),
       .risky                  (risky),

@@ -18,13 +18,16 @@ module nel_res_byp (
     input  wire        remaining_up,
     input  wire [ 3:0] remaining_greater1_rank,
     input  wire        remaining_greater1_any,
+    input  wire        rice_persist,
+    input  wire [ 3:0] start_rice,
+    input  wire [14:0] start_rice_hot,
     output wire [ 2:0] byp_used,
     output wire        byp_done,
     output wire        risky,
     output wire        level_valid,
     output wire [ 3:0] level_rank,
     output wire [ 5:0] level_prefix,
-    output wire [ 2:0] level_rice,
+    output wire [ 3:0] level_rice,
     output wire [15:0] level_suffix,
     output wire [ 1:0] level_base,
     output wire        level2_valid,
@@ -35,11 +38,19 @@ module nel_res_byp (
 
   localparam [1:0] GROUP_COUNT = 2'd1;
   localparam [1:0] GROUP_REM = 2'd2;
-  localparam [5:0] RISKY_PREFIX = 6'd13;
-  localparam [5:0] RISKY_START = 6'd10;
-  localparam [2:0] RICE_MAX = 3'd4;
-  localparam RICE_VALUES = 5;
+  localparam RICE_VALUES = 15;
+  localparam [3:0] RICE_MAX = 4'd4;
+  localparam [3:0] RICE_MAX_PERSIST = 4'd14;
   localparam SIGN_FLAGS = 8;
+
+  `include "nel_res_rice.vh"
+
+  // Flag a block once a code ends with a prefix that can give a level outside
+  // 16 bits. The prefix is 13 up to Rice parameter 4, as in version 1, and
+  // shorter above it.
+  localparam LEVEL_MAX = 32767;
+  localparam RISKY_MAX = 13;
+  localparam [6*RICE_VALUES-1:0] RISKY_ONES = risky_ones_table(LEVEL_MAX, RISKY_MAX);
 
   // Group state
   reg [5:0] count_reg, count_next;
@@ -50,16 +61,47 @@ module nel_res_byp (
   reg [5:0] suffix_left_reg, suffix_left_next;
   // A code that passes the prefix limit check has at most 14 suffix bits
   reg [15:0] accumulator_reg, accumulator_next;
-  reg [2:0] rice_reg, rice_next;
+  reg [3:0] rice_reg, rice_next;
   reg [RICE_VALUES-1:0] rice_hot_reg, rice_hot_next;
+  reg upper_ones_reg, upper_ones_next;
   reg risky_reg, risky_next;
   reg error_reg, error_next;
 
-  // Rice parameters after one or two raises
-  wire [2:0] rice_up = (rice_reg < RICE_MAX) ? rice_reg + 3'd1 : rice_reg;
-  wire [2:0] rice_up2 = (rice_up < RICE_MAX) ? rice_up + 3'd1 : rice_up;
-  wire [RICE_VALUES-1:0] rice_up_hot = {rice_hot_reg[4] | rice_hot_reg[3], rice_hot_reg[2:0], 1'b0};
-  wire [RICE_VALUES-1:0] rice_up2_hot = {rice_up_hot[4] | rice_up_hot[3], rice_up_hot[2:0], 1'b0};
+  // Rice parameters after one or two raises, capped at 4 without persistent
+  // Rice adaptation. With it no code that passes the prefix limit raises 14.
+  wire [3:0] rice_cap = rice_persist ? RICE_MAX_PERSIST : RICE_MAX;
+  wire [3:0] rice_up = (rice_reg < rice_cap) ? rice_reg + 4'd1 : rice_reg;
+  wire [3:0] rice_up2 = (rice_up < rice_cap) ? rice_up + 4'd1 : rice_up;
+  function [RICE_VALUES-1:0] raise_hot;
+    input [RICE_VALUES-1:0] hot;
+    input persist;
+    raise_hot = {
+      hot[14] | hot[13], hot[12:5], hot[4] & persist, hot[3] | (hot[4] & !persist), hot[2:0], 1'b0
+    };
+  endfunction
+  wire [RICE_VALUES-1:0] rice_up_hot = raise_hot(rice_hot_reg, rice_persist);
+  wire [RICE_VALUES-1:0] rice_up2_hot = raise_hot(rice_up_hot, rice_persist);
+
+  // Allow a raise by a code with two prefix ones above Rice parameter 4 only
+  // when its suffix bits before the last four are all ones
+  wire suffix_upper = upper_ones_reg || !((prefix_reg == 6'd2) && (rice_hot_reg[14:5] != 10'd0));
+
+  // Flag the prefixes of the current code that can overflow a level, at the
+  // cycle start and for each count of prefix ones that ends it in the cycle
+  reg risky_now;
+  reg [4:0] risky_at;
+  integer l, e;
+  always @(*) begin
+    risky_now = 1'b0;
+    risky_at  = 5'd0;
+    for (l = 0; l < RICE_VALUES; l = l + 1) begin
+      risky_now = risky_now || (rice_hot_reg[l] && (prefix_reg + 6'd3 >= RISKY_ONES[6*l+:6]));
+      for (e = 0; e < 5; e = e + 1) begin
+        risky_at[e] = risky_at[e] || (rice_hot_reg[l] &&
+            (prefix_reg + e[5:0] >= RISKY_ONES[6*l+:6]));
+      end
+    end
+  end
 
   wire count_fit = (count_reg <= {3'd0, s2_byp_n});
   wire advance = s2_fire && (group_kind == GROUP_REM) && !error_reg;
@@ -107,7 +149,9 @@ module nel_res_byp (
       .group_error     (error_reg),
       .suffix_left     (suffix_left_reg),
       .suffix_low      (accumulator_reg[3:0]),
+      .suffix_upper    (suffix_upper),
       .rice            (rice_reg),
+      .rice_cap        (rice_cap),
       .rice_hot        (rice_hot_reg),
       .rice_up_hot     (rice_up_hot),
       .first_last      (first_last),
@@ -145,7 +189,7 @@ module nel_res_byp (
   wire [2:0] new_key = {second_end, first_raise, second_raise};
   reg [2:0] new_row;
   reg [1:0] rice_class;
-  reg [2:0] rice_class_value;
+  reg [3:0] rice_class_value;
   reg [RICE_VALUES-1:0] rice_class_hot;
   always @(*) begin
     case (new_key)
@@ -185,6 +229,8 @@ module nel_res_byp (
       .rice_up2      (rice_up2),
       .rice_up_hot   (rice_up_hot),
       .rice_up2_hot  (rice_up2_hot),
+      .start_rice    (start_rice),
+      .start_rice_hot(start_rice_hot),
       .first_base    (first_base),
       .second_base   (second_base),
       .third_base    (third_base),
@@ -239,6 +285,12 @@ module nel_res_byp (
       .level2_value           (level2_value)
   );
 
+  // Mask the suffix bits of the cycle after the last close
+  function [3:0] count_mask;
+    input [2:0] count;
+    count_mask = (count >= 3'd4) ? 4'hf : ((4'd1 << count) - 4'd1);
+  endfunction
+
   // Flag the sign bins of the next cycle for every count of bins taken, so
   // the walk starts from flops
   reg [SIGN_FLAGS-1:0] sign_greater;
@@ -269,6 +321,7 @@ module nel_res_byp (
     accumulator_next = accumulator_reg;
     rice_next = rice_reg;
     rice_hot_next = rice_hot_reg;
+    upper_ones_next = upper_ones_reg;
     risky_next = risky_reg;
     error_next = error_reg;
     if (block_start) risky_next = 1'b0;
@@ -279,8 +332,9 @@ module nel_res_byp (
       suffix_next = 1'b0;
       prefix_next = 6'd0;
       accumulator_next = 16'd0;
-      rice_next = 3'd0;
-      rice_hot_next = 5'b00001;
+      rice_next = start_rice;
+      rice_hot_next = start_rice_hot;
+      upper_ones_next = 1'b1;
     end
     if (s2_fire && (group_kind == GROUP_COUNT)) begin
       count_next = count_fit ? 6'd0 : count_reg - {3'd0, s2_byp_n};
@@ -298,7 +352,9 @@ module nel_res_byp (
       error_next = leaf_error;
       accumulator_next = ((leaf_closed ? 16'd0 : accumulator_reg) << leaf_count) |
           {12'd0, leaf_bits};
-      if (first_end) risky_next = risky_next || (first_prefix >= RISKY_PREFIX);
+      upper_ones_next = (upper_ones_reg || leaf_closed) &&
+          ((leaf_bits | ~count_mask(leaf_count)) == 4'hf);
+      if (first_end) risky_next = risky_next || risky_at[leaf_ones];
     end
   end
 
@@ -311,8 +367,9 @@ module nel_res_byp (
       prefix_reg <= 6'd0;
       suffix_left_reg <= 6'd0;
       accumulator_reg <= 16'd0;
-      rice_reg <= 3'd0;
-      rice_hot_reg <= 5'b00001;
+      rice_reg <= 4'd0;
+      rice_hot_reg <= 15'd1;
+      upper_ones_reg <= 1'b1;
       risky_reg <= 1'b0;
       error_reg <= 1'b0;
     end else begin
@@ -325,12 +382,13 @@ module nel_res_byp (
       accumulator_reg <= accumulator_next;
       rice_reg <= rice_next;
       rice_hot_reg <= rice_hot_next;
+      upper_ones_reg <= upper_ones_next;
       risky_reg <= risky_next;
       error_reg <= error_next;
     end
   end
 
-  assign risky = risky_reg || (prefix_reg >= RISKY_START);
+  assign risky = risky_reg || risky_now;
   assign prefix_error = error_reg;
 
 endmodule

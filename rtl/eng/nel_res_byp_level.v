@@ -21,8 +21,8 @@ module nel_res_byp_level (
     input  wire [ 1:0] second_prefix,
     input  wire [ 3:0] second_suffix,
     input  wire [15:0] accumulator,
-    input  wire [ 2:0] rice,
-    input  wire [ 2:0] rice_up,
+    input  wire [ 3:0] rice,
+    input  wire [ 3:0] rice_up,
     output reg  [ 1:0] first_base,
     output reg  [ 1:0] second_base,
     output reg  [ 1:0] third_base,
@@ -32,7 +32,7 @@ module nel_res_byp_level (
     output wire        level_valid,
     output wire [ 3:0] level_rank,
     output wire [ 5:0] level_prefix,
-    output wire [ 2:0] level_rice,
+    output wire [ 3:0] level_rice,
     output wire [15:0] level_suffix,
     output wire [ 1:0] level_base,
     output wire        level2_valid,
@@ -68,13 +68,13 @@ module nel_res_byp_level (
   reg level_valid_reg, level_valid_next;
   reg [3:0] level_rank_reg, level_rank_next;
   reg [5:0] level_prefix_reg, level_prefix_next;
-  reg [2:0] level_rice_reg, level_rice_next;
+  reg [3:0] level_rice_reg, level_rice_next;
   reg [15:0] level_suffix_reg, level_suffix_next;
   reg [1:0] level_base_reg, level_base_next;
   reg level2_valid_reg, level2_valid_next;
   reg [3:0] level2_rank_reg, level2_rank_next;
   reg [1:0] level2_prefix_reg, level2_prefix_next;
-  reg [2:0] level2_rice_reg, level2_rice_next;
+  reg [3:0] level2_rice_reg, level2_rice_next;
   reg [3:0] level2_suffix_reg, level2_suffix_next;
   reg [1:0] level2_base_reg, level2_base_next;
 

@@ -4,12 +4,14 @@
 module nel_res_byp_suffix (
     input  wire        clk,
     input  wire [ 5:0] prefix,
-    input  wire [ 2:0] rice,
-    input  wire [ 4:0] rice_hot,
-    input  wire [ 2:0] rice_up,
-    input  wire [ 2:0] rice_up2,
-    input  wire [ 4:0] rice_up_hot,
-    input  wire [ 4:0] rice_up2_hot,
+    input  wire [ 3:0] rice,
+    input  wire [14:0] rice_hot,
+    input  wire [ 3:0] rice_up,
+    input  wire [ 3:0] rice_up2,
+    input  wire [14:0] rice_up_hot,
+    input  wire [14:0] rice_up2_hot,
+    input  wire [ 3:0] start_rice,
+    input  wire [14:0] start_rice_hot,
     input  wire [ 1:0] first_base,
     input  wire [ 1:0] second_base,
     input  wire [ 1:0] third_base,
@@ -25,7 +27,7 @@ module nel_res_byp_suffix (
     output wire [63:0] raises
 );
 
-  localparam RICE_VALUES = 5;
+  localparam RICE_VALUES = 15;
   localparam [1:0] RICE_CLASS_UP = 2'd1;
   localparam [1:0] RICE_CLASS_UP2 = 2'd2;
   localparam LENGTH_W = 6;
@@ -77,7 +79,7 @@ module nel_res_byp_suffix (
       end else if (advance) begin
         length_at_next[k] = length_keep[leaf_ones+k[2:0]];
       end else if (remaining_load) begin
-        length_at_next[k] = suffix_length_of(k[5:0], 3'd0);
+        length_at_next[k] = suffix_length_of(k[5:0], start_rice);
       end else begin
         length_at_next[k] = length_keep[k];
       end
@@ -97,6 +99,7 @@ module nel_res_byp_suffix (
   reg [15:0] raise_new_reg[0:14];
   reg [15:0] raise_keep_reg[0:7];
   reg [1:0] load_base_reg;
+  reg [RICE_VALUES-1:0] load_rice_hot_reg;
   reg [ROWS-1:0] pick_next[0:3];
   reg [ROWS-1:0] pick_reg[0:3];
   reg [2:0] new_ones;
@@ -133,6 +136,7 @@ module nel_res_byp_suffix (
       raise_keep_reg[k] <= raise_keep[k];
     end
     load_base_reg <= load_base;
+    load_rice_hot_reg <= start_rice_hot;
   end
 
   // Pick the raise rows of the current code
@@ -141,7 +145,7 @@ module nel_res_byp_suffix (
   always @(*) begin
     for (c = 0; c < 4; c = c + 1) begin
       raise_at[c] = {16{pick_reg[c][ROW_FULL]}} |
-          ({16{pick_reg[c][ROW_LOAD]}} & raise_table(c[5:0], 3'd0, load_base_reg));
+          ({16{pick_reg[c][ROW_LOAD]}} & raise_table_hot(c[5:0], load_rice_hot_reg, load_base_reg));
       for (w = 0; w < ROW_KEEP; w = w + 1) begin
         raise_at[c] = raise_at[c] | ({16{pick_reg[c][w]}} & raise_new_reg[w]);
       end

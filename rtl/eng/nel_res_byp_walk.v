@@ -14,9 +14,11 @@ module nel_res_byp_walk (
     input  wire        group_error,
     input  wire [ 5:0] suffix_left,
     input  wire [ 3:0] suffix_low,
-    input  wire [ 2:0] rice,
-    input  wire [ 4:0] rice_hot,
-    input  wire [ 4:0] rice_up_hot,
+    input  wire        suffix_upper,
+    input  wire [ 3:0] rice,
+    input  wire [ 3:0] rice_cap,
+    input  wire [14:0] rice_hot,
+    input  wire [14:0] rice_up_hot,
     input  wire        first_last,
     input  wire        second_last,
     input  wire [ 1:0] second_base,
@@ -46,8 +48,7 @@ module nel_res_byp_walk (
 
   localparam [1:0] GROUP_COUNT = 2'd1;
   localparam [1:0] GROUP_REM = 2'd2;
-  localparam [2:0] RICE_MAX = 3'd4;
-  localparam RICE_VALUES = 5;
+  localparam RICE_VALUES = 15;
   localparam NODES = 31;
   localparam LENGTH_W = 6;
   localparam RAISE_W = 16;
@@ -101,7 +102,7 @@ module nel_res_byp_walk (
     rice_below[0] = 1'b0;
     for (f = 0; f < 4; f = f + 1) begin
       suffix_left_is[f] = (suffix_left == f[5:0] + 6'd1);
-      rice_is[f] = (rice == f[2:0]);
+      rice_is[f] = (rice == f[3:0]);
       rice_below[f+1] = rice_is[f];
       for (g = 0; g < 4; g = g + 1) begin
         length_is[f][g] = (length_at[f] == g[5:0]);
@@ -171,15 +172,17 @@ module nel_res_byp_walk (
           end
         end
 
-        // End the current code inside its suffix
+        // End the current code inside its suffix. Above Rice parameter 4 the suffix
+        // bits above the last four are checked by suffix_upper.
         for (m = 0; s + m < 4; m = m + 1) begin
           code_ends = signs_done && suffix && suffix_left_is[m];
           suffix_value = suffix_low;
           for (i = s; i <= s + m; i = i + 1) begin
             suffix_value = {suffix_value[2:0], ((q >> (3 - i)) % 2) == 1};
           end
-          first_ends[s+m]   = first_ends[s+m] || code_ends;
-          first_raises[s+m] = first_raises[s+m] || (code_ends && raise_at[0][suffix_value]);
+          first_ends[s+m] = first_ends[s+m] || code_ends;
+          first_raises[s+m] = first_raises[s+m] ||
+              (code_ends && suffix_upper && raise_at[0][suffix_value]);
         end
       end
 
@@ -216,7 +219,7 @@ module nel_res_byp_walk (
   reg [5:0] node_prefix[0:NODES-1];
   reg [5:0] node_suffix_left[0:NODES-1];
   reg [3:0] node_suffix_value[0:NODES-1];
-  reg [2:0] node_rice[0:NODES-1];
+  reg [3:0] node_rice[0:NODES-1];
   reg node_second[0:NODES-1];
   reg node_stopped[0:NODES-1];
   reg node_error[0:NODES-1];
@@ -322,7 +325,7 @@ module nel_res_byp_walk (
               node_stopped[j] = 1'b1;
             end
           end else begin
-            length = node_second[(j-1)/2] ? {3'd0, node_rice[(j-1)/2]} : length_at[node_ones_index[(j-1)/2]];
+            length = node_second[(j-1)/2] ? {2'd0, node_rice[(j-1)/2]} : length_at[node_ones_index[(j-1)/2]];
             if (flat_end) begin
               code_end = 1'b1;
             end else begin
@@ -360,7 +363,7 @@ module nel_res_byp_walk (
           node_second_raise[j] = raise;
           node_stopped[j] = 1'b1;
         end
-        if (raise && (node_rice[j] < RICE_MAX)) node_rice[j] = node_rice[j] + 3'd1;
+        if (raise && (node_rice[j] < rice_cap)) node_rice[j] = node_rice[j] + 4'd1;
         node_second[j] = 1'b1;
         node_suffix[j] = 1'b0;
         node_prefix[j] = 6'd0;

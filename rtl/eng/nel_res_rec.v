@@ -24,7 +24,7 @@ module nel_res_rec (
     input  wire        lvl_bank,
     input  wire [ 3:0] lvl_slot,
     input  wire [ 5:0] lvl_prefix,
-    input  wire [ 2:0] lvl_rice,
+    input  wire [ 3:0] lvl_rice,
     input  wire [15:0] lvl_acc,
     input  wire [ 1:0] lvl_base,
     input  wire        lvl2_we,
@@ -107,14 +107,15 @@ module nel_res_rec (
   wire [1:0] closed_view = closed_reg | close_reg;
 
   // Compute the absolute level of a finished remaining code. The prefix limit
-  // keeps its suffix within 14 bits, so the shift fits four bits.
+  // keeps its suffix within 14 bits, so the shift fits four bits, and the
+  // accumulator holds no bit of an earlier code.
   reg [3:0] lvl_shift;
   reg [19:0] lvl_value;
   reg [19:0] lvl_abs;
   always @(*) begin
-    lvl_shift = lvl_prefix[3:0] - 4'd3 + {1'b0, lvl_rice};
+    lvl_shift = lvl_prefix[3:0] - 4'd3 + lvl_rice;
     if (lvl_prefix < 6'd4) begin
-      lvl_value = ({14'd0, lvl_prefix} << lvl_rice) + {16'd0, lvl_acc[3:0]};
+      lvl_value = ({14'd0, lvl_prefix} << lvl_rice) + {4'd0, lvl_acc};
     end else begin
       lvl_value = (20'd1 << lvl_shift) + (20'd2 << lvl_rice) + {4'd0, lvl_acc};
     end
