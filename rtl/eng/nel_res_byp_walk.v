@@ -74,7 +74,8 @@ module nel_res_byp_walk (
   // and look up the raise of a second code for both Rice parameters it can
   // have, which keeps counters and sums out of the walk. The limit of the
   // current code is picked by its one-hot Rice parameter. A second code has
-  // at most three prefix ones in the cycle, below every limit of the table.
+  // at most three prefix ones in the cycle, which only the limit of 2 at Rice
+  // parameter 14 can reach, so the stop search flags that case apart.
   reg [ 4:0] limit_before;
   reg [15:0] second_raise_keep[0:3];
   reg [15:0] second_raise_up  [0:3];
@@ -119,6 +120,7 @@ module nel_res_byp_walk (
   reg [3:0] first_end_hot[0:15];
   reg [3:0] first_raise_hot[0:15];
   reg [3:0] second_end_hot[0:15];
+  reg [3:0] second_error_hot[0:15];
   reg [3:0] first_ends;
   reg [3:0] first_raises;
   reg [3:0] suffix_value;
@@ -141,6 +143,7 @@ module nel_res_byp_walk (
       stop_hot[q] = 4'd0;
       done_hot[q] = 4'd0;
       second_end_hot[q] = 4'd0;
+      second_error_hot[q] = 4'd0;
       first_ends = 4'd0;
       first_raises = 4'd0;
       for (s = 0; s < 4; s = s + 1) begin
@@ -188,6 +191,15 @@ module nel_res_byp_walk (
 
       first_end_hot[q]   = first_ends;
       first_raise_hot[q] = first_raises;
+
+      // Stop a next code at Rice parameter 14 at its second prefix one
+      for (i = 0; i + 2 < 4; i = i + 1) begin
+        rice_hit = first_raises[i] ? rice_hot[13] : rice_hot[14];
+        code_ends = first_ends[i] && !first_last && rice_hit &&
+            (((q >> (2 - i)) % 2) == 1) && (((q >> (1 - i)) % 2) == 1);
+        stop_hot[q][i+2] = stop_hot[q][i+2] || code_ends;
+        second_error_hot[q][i+2] = code_ends;
+      end
 
       // Stop at the end of the last code, or at the end of the next one,
       // whose prefix stays short and whose suffix has the raised Rice length
@@ -320,7 +332,8 @@ module nel_res_byp_walk (
             node_ones_index[j] = node_ones_index[(j-1)/2] + {1'b0, !node_second[(j-1)/2]};
             node_ones[j] = node_ones[(j-1)/2] + {2'd0, !node_second[(j-1)/2]};
             node_prefix[j] = node_prefix[(j-1)/2] + 6'd1;
-            if (!node_second[(j-1)/2] && limit_before[node_ones[(j-1)/2]+3'd1]) begin
+            if (node_second[(j-1)/2] ? second_error_hot[node_pattern][depth] :
+                limit_before[node_ones[(j-1)/2]+3'd1]) begin
               node_error[j]   = 1'b1;
               node_stopped[j] = 1'b1;
             end
