@@ -74,9 +74,9 @@ module nel_res_byp (
   wire [3:0] rice_up2 = (rice_up < rice_cap) ? rice_up + 4'd1 : rice_up;
   function [RICE_VALUES-1:0] raise_hot;
     input [RICE_VALUES-1:0] hot;
-    input persist;
+    input uncapped;
     raise_hot = {
-      hot[14] | hot[13], hot[12:5], hot[4] & persist, hot[3] | (hot[4] & !persist), hot[2:0], 1'b0
+      hot[14] | hot[13], hot[12:5], hot[4] & uncapped, hot[3] | (hot[4] & !uncapped), hot[2:0], 1'b0
     };
   endfunction
   wire [RICE_VALUES-1:0] rice_up_hot = raise_hot(rice_hot_reg, rice_persist);
