@@ -48,7 +48,8 @@ module nel_res_chk #(
     input logic [ 1:0] bank_free,
     input logic        pend_valid,
     input logic        pend_bank_reg,
-    input logic        cur_dc
+    input logic        cur_dc,
+    input logic        stat_wr_en
 );
 
   localparam logic [4:0] P_IDLE = 5'd0;
@@ -172,10 +173,10 @@ module nel_res_chk #(
   // Record framing and the almost-full check at each record start. Banks closed before an
   // abort are still written out, so framing goes on across it and the counts restart once
   // the writer has drained.
-  int words_left;
-  int records_open;
-  int closes;
-  int records;
+  int   words_left;
+  int   records_open;
+  int   closes;
+  int   records;
   logic draining;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -221,8 +222,8 @@ module nel_res_chk #(
         end
       end
       if (abort) begin
-        closes <= 0;
-        records <= 0;
+        closes   <= 0;
+        records  <= 0;
         draining <= 1'b1;
       end else begin
         if (close_we) closes <= closes + 1;
@@ -247,6 +248,10 @@ module nel_res_chk #(
   // The writer is busy from the close of a sub-block until its last word
   a_busy_on_write :
   assert property (@(posedge clk) disable iff (!rst_n || abort) res_rec_valid |-> res_rec_busy);
+
+  // A block writes its StatCoeff update by the edge of its tb_done, so never while idle
+  a_stat_by_done :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) stat_wr_en |-> (phase_reg != P_IDLE));
 
   // Candidates must not move once the early inputs have settled
   logic [29:0] cand_early;
@@ -309,7 +314,8 @@ bind nel_res nel_res_chk u_nel_res_chk (
     .bank_free    (bank_free),
     .pend_valid   (pend_valid),
     .pend_bank_reg(pend_bank_reg),
-    .cur_dc       (cur_dc)
+    .cur_dc       (cur_dc),
+    .stat_wr_en   (stat_wr_en)
 );
 
 // Residual record writer checker

@@ -9,7 +9,7 @@ module nel_res_byp_cov (
     input logic       byp_done,
     input logic       suffix,
     input logic [5:0] prefix,
-    input logic [2:0] rice,
+    input logic [3:0] rice,
     input logic       level_valid,
     input logic [5:0] level_prefix,
     input logic       level2_valid,
@@ -36,7 +36,19 @@ module nel_res_byp_cov (
 
   // Rice parameter at its limit
   c_rice_four :
-  cover property (@(posedge clk) disable iff (!rst_n) s2_fire && group_kind == GROUP_REM && rice == 3'd4);
+  cover property (@(posedge clk) disable iff (!rst_n) s2_fire && group_kind == GROUP_REM && rice == 4'd4);
+
+  // Rice parameter above the version 1 cap, and at its largest under persistent adaptation
+  c_rice_above_four :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_fire && group_kind == GROUP_REM && rice > 4'd4);
+
+  c_rice_fourteen :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_fire && group_kind == GROUP_REM && rice == 4'd14);
+
+  // A code of two prefix ones above Rice parameter 4 whose raise waits on its upper suffix bits
+  c_raise_upper_bits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_fire && group_kind == GROUP_REM && suffix && prefix == 6'd2 && rice > 4'd4);
 
   // Two remaining levels end in one cycle
   c_two_levels_end :
@@ -65,4 +77,54 @@ bind nel_res_byp nel_res_byp_cov u_nel_res_byp_cov (
     .level_prefix(level_prefix),
     .level2_valid(level2_valid),
     .prefix_error(error_reg)
+);
+
+// Residual StatCoeff cover points
+
+module nel_res_stat_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       block_load,
+    input logic       subblock_load,
+    input logic [3:0] start_rice,
+    input logic [5:0] current,
+    input logic       stat_wr_en,
+    input logic [5:0] stat_wr_value
+);
+
+  // Sub-blocks that start above the version 1 cap and at the largest parameter
+  c_start_above_four :
+  cover property (@(posedge clk) disable iff (!rst_n) subblock_load && start_rice > 4'd4);
+
+  c_start_fourteen :
+  cover property (@(posedge clk) disable iff (!rst_n) subblock_load && start_rice == 4'd14);
+
+  // Counter updates up and down, to 56 and back to 0
+  c_stat_up :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_wr_en && stat_wr_value > current);
+
+  c_stat_down :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_wr_en && stat_wr_value < current);
+
+  c_stat_top :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_wr_en && stat_wr_value == 6'd56);
+
+  c_stat_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_wr_en && stat_wr_value == 6'd0);
+
+  // The last write of a block lands in the cycle of the next handoff
+  c_stat_at_handoff :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_wr_en && block_load);
+
+endmodule
+
+bind nel_res_stat nel_res_stat_cov u_nel_res_stat_cov (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .block_load   (block_load),
+    .subblock_load(subblock_load),
+    .start_rice   (start_rice),
+    .current      (current),
+    .stat_wr_en   (stat_wr_en),
+    .stat_wr_value(stat_wr_value)
 );

@@ -1,7 +1,8 @@
 /* Random residual block generator: coefficient blocks binarized per ITU-T H.265
  * 7.3.8.11, 9.3.3.10, 9.3.3.11 and 9.3.4.2.4 to 9.3.4.2.7, with the project's
  * context numbering and the coefficient records they must produce. The modes with a
- * "ts" prefix also draw the transform-skip range-extension tools of each block. */
+ * "ts" prefix also draw the transform-skip range-extension tools of each block, and
+ * the option "persist" codes every block with persistent Rice adaptation. */
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -58,6 +59,15 @@ static void build_scans(void)
         }
     }
 }
+
+/* Persistent Rice adaptation: the StatCoeff counters, and the largest Rice parameter and
+   counter reached by sbType */
+static int persist;
+static int stat_coeff[4];
+static int rice_reached[4];
+static int stat_reached[4];
+static long starts_above4;
+static int actual_err;
 
 static FILE *trace_file;
 static FILE *rec_file;
@@ -225,6 +235,19 @@ static void put_forced_prefix(int rice)
     }
 }
 
+/* Flag a code whose prefix reaches the limit: the smallest value of some prefix length is
+   at least 32768 and at most the value */
+static int hits_limit(int value, int rice)
+{
+    for (int ones = 1; ones < 40; ones++) {
+        long long floor = ones < 4 ? (long long)ones << rice
+                                   : (4ll << rice) + (((1ll << (ones - 4)) - 1) << (rice + 1));
+        if (floor >= 32768)
+            return value >= floor;
+    }
+    return 0;
+}
+
 /* Bins of a legal code */
 static int remaining_bins(int value, int rice)
 {
@@ -386,8 +409,10 @@ static void encode(block_t *b)
                 put_byp(neg[n]);
         }
 
-        /* coeff_abs_level_remaining with the version 1 Rice update */
-        int num_sig = 0, last_abs = 0, last_rice = 0, invoked = 0;
+        /* coeff_abs_level_remaining with the version 1 Rice update, or with persistent Rice
+           adaptation from StatCoeff[sbType] and without the cap of 4 */
+        int num_sig = 0, last_abs = 0, last_rice = 0, invoked = 0, range_bad = 0;
+        int sb_type = 2 * (cidx == 0) + (b->ts_flag || b->bypass);
         long remaining_from = bins;
         code_escaped = 0;
         for (int n = 15; n >= 0; n--) {
@@ -395,25 +420,53 @@ static void encode(block_t *b)
                 continue;
             int base = 1 + g1[n] + g2[n];
             if (base == ((num_sig < 8) ? ((n == last_g1_pos) ? 3 : 2) : 1)) {
-                int rice = invoked ? last_rice + (last_abs > 3 * (1 << last_rice) ? 1 : 0) : 0;
-                if (rice > 4)
+                int start = persist ? stat_coeff[sb_type] / 4 : 0;
+                int rice = invoked ? last_rice + (last_abs > 3 * (1 << last_rice) ? 1 : 0) : start;
+                if (rice > 4 && !persist)
                     rice = 4;
+                if (persist && !invoked && start > 4)
+                    starts_above4++;
+                if (persist && rice > rice_reached[sb_type])
+                    rice_reached[sb_type] = rice;
                 int cut = (err_left == ERR_PREFIX_LIMIT) && !cut_done && !b->huge && !b->forced;
                 if (b->forced && n == b->forced_pos) {
                     put_forced_prefix(rice);
                     cut_done = 1;
+                    actual_err = ERR_PREFIX_LIMIT;
                     fprintf(trace_file, "E\n");
                     return;
                 } else if (put_remaining(absl[n] - base, rice, cut)) {
                     cut_done = 1;
+                    actual_err = ERR_PREFIX_LIMIT;
                     fprintf(trace_file, "E\n");
                     return;
+                }
+                if (persist && hits_limit(absl[n] - base, rice)) {
+                    actual_err = ERR_PREFIX_LIMIT;
+                    fprintf(trace_file, "E\n");
+                    return;
+                }
+                range_bad |= absl[n] > 32768 || (absl[n] == 32768 && !neg[n]);
+                /* Update the counter from the first code, 9.3.3.11 */
+                if (persist && !invoked) {
+                    int value = absl[n] - base, s = stat_coeff[sb_type];
+                    if (value >= (3 << (s / 4)))
+                        stat_coeff[sb_type]++;
+                    else if (2 * value < (1 << (s / 4)) && s > 0)
+                        stat_coeff[sb_type]--;
+                    if (stat_coeff[sb_type] > stat_reached[sb_type])
+                        stat_reached[sb_type] = stat_coeff[sb_type];
                 }
                 last_abs = absl[n];
                 last_rice = rice;
                 invoked = 1;
             }
             num_sig++;
+        }
+        if (persist && range_bad) {
+            actual_err = ERR_LEVEL_RANGE;
+            fprintf(trace_file, "E\n");
+            return;
         }
 
         /* Coefficient record of the sub-block */
@@ -493,6 +546,9 @@ static void fix_hidden_signs(block_t *b)
     }
 }
 
+/* Level style of every block of random_block when not negative */
+static int level_style = -1;
+
 /* Highest density step of random_block */
 static int density_cap = 5;
 
@@ -562,6 +618,8 @@ static void random_block(block_t *b, int log2, int cidx, int scan, int err)
     b->scan = (log2 > 3) ? 0 : (scan >= 0) ? scan : rnd_range(0, 2);
     b->lower = cidx > 0 && log2 < 5 && rnd_range(0, 2) == 0;
     b->bypass = rnd_range(0, 4) == 0;
+    if (persist && !ts_tools)
+        b->bypass = rnd_range(0, 1);
     b->sdh = rnd_range(0, 1);
     if (ts_tools) {
         draw_tools(b);
@@ -571,6 +629,8 @@ static void random_block(block_t *b, int log2, int cidx, int scan, int err)
     }
     b->err = err;
     style = style < 6 ? 0 : style < 9 ? 1 : 2;
+    if (level_style >= 0)
+        style = level_style;
     for (int y = 0; y < n; y++) {
         for (int x = 0; x < n; x++) {
             if (x + y < bound && rnd_range(0, 999) < dens_pm[density]) {
@@ -643,7 +703,7 @@ static void escape_block(block_t *b)
 /* A 4x4 block whose code at one scan position has a prefix too long for any 16-bit level at Rice
  * parameter rice (its level would wrap a 32-bit accumulator if decoded to the end), starting at bin
  * offset (mod 4) from the first sign bin; the Rice parameter is raised to rice by the codes before it */
-static void wrap_block(block_t *b, int rice, int offset)
+static void wrap_block(block_t *b, int rice, int offset, int start)
 {
     int pos = 15, bins = 0, extra;
     memset(b, 0, sizeof *b);
@@ -651,12 +711,12 @@ static void wrap_block(block_t *b, int rice, int offset)
     b->err = ERR_PREFIX_LIMIT;
     b->forced = 1;
 
-    /* Raise the Rice parameter once per earlier code */
-    for (int j = 0; j < rice; j++) {
+    /* Raise the Rice parameter once per earlier code, from the start parameter */
+    for (int j = start; j < rice; j++) {
         int level = 3 * (1 << j) + 1 + rnd_range(0, 3);
         int x = scan_xy[2][0][pos][0], y = scan_xy[2][0][pos][1];
         b->c[y][x] = rnd_range(0, 1) ? -level : level;
-        bins += remaining_bins(level - (j == 0 ? 3 : 2), j);
+        bins += remaining_bins(level - (j == start ? 3 : 2), j);
         pos--;
     }
 
@@ -666,10 +726,56 @@ static void wrap_block(block_t *b, int rice, int offset)
     pos--;
 
     /* Level-1 coefficients add sign bins ahead of the codes to set the start offset */
-    extra = ((offset - (rice + 1) - bins) % 4 + 4) % 4;
+    extra = ((offset - (rice - start + 1) - bins) % 4 + 4) % 4;
     for (int j = 0; j < extra; j++) {
         b->c[scan_xy[2][0][pos][1]][scan_xy[2][0][pos][0]] = rnd_range(0, 1) ? -1 : 1;
         pos--;
+    }
+}
+
+/* Write a block. Under persistent Rice adaptation the block is coded into a buffer first,
+   because its error (a code at a high Rice parameter can reach the prefix limit where version
+   1 raises LEVEL_RANGE, and the other way round) is known only once it is coded, and its stat
+   line gives the flag, whether the counters follow from the previous block, and the counters
+   it starts with. */
+static int stat_follows;
+
+static void emit(block_t *b, int print_err)
+{
+    char *text = 0;
+    size_t length = 0;
+    FILE *saved = trace_file;
+    int start[4];
+    if (!persist) {
+        if (print_err && b->err)
+            fprintf(trace_file, "# err %d\n", b->err);
+        encode(b);
+        return;
+    }
+    memcpy(start, stat_coeff, sizeof start);
+    actual_err = 0;
+    trace_file = open_memstream(&text, &length);
+    encode(b);
+    fclose(trace_file);
+    trace_file = saved;
+    fprintf(trace_file, "# stat 1 %d %d %d %d %d\n", stat_follows, start[0], start[1], start[2], start[3]);
+    if (actual_err)
+        fprintf(trace_file, "# err %d\n", actual_err);
+    fwrite(text, 1, length, trace_file);
+    free(text);
+    stat_follows = actual_err == 0;
+    b->err = actual_err;
+}
+
+/* Set the counters as at a slice start (all 0) or after a wavefront load (any value up to 56),
+   once in a while */
+static void maybe_reload(void)
+{
+    if (persist && rnd_range(0, 299) == 0) {
+        int wpp = rnd_range(0, 1);
+        for (int t = 0; t < 4; t++)
+            stat_coeff[t] = wpp ? rnd_range(0, 56) : 0;
+        stat_follows = 0;
     }
 }
 
@@ -677,9 +783,10 @@ int main(int argc, char **argv)
 {
     const char *mode = argc > 5 ? argv[5] : "random";
     if (argc < 5) {
-        fprintf(stderr, "usage: res_gen SEED COUNT TRACE RECORDS [random|escapes|closes|wrap|tstools|tscloses]\n");
+        fprintf(stderr, "usage: res_gen SEED COUNT TRACE RECORDS [random|escapes|closes|wrap|tstools|tscloses] [persist]\n");
         return 2;
     }
+    persist = argc > 6 && !strcmp(argv[6], "persist");
     if (!strcmp(mode, "tstools") || !strcmp(mode, "tscloses")) {
         ts_tools = 1;
         mode = !strcmp(mode, "tstools") ? "random" : "closes";
@@ -702,7 +809,7 @@ int main(int argc, char **argv)
     if (!strcmp(mode, "escapes")) {
         while (blocks < count) {
             escape_block(&blk);
-            encode(&blk);
+            emit(&blk, 0);
             blocks++;
         }
     } else if (!strcmp(mode, "closes")) {
@@ -712,7 +819,7 @@ int main(int argc, char **argv)
             int log2 = rnd_range(0, 15) == 0 ? 5 : rnd_range(2, 4);
             density_cap = log2 == 5 ? 3 : 5;
             random_block(&blk, log2, rnd_range(0, 2), -1, 0);
-            encode(&blk);
+            emit(&blk, 0);
             blocks++;
         }
     } else if (!strcmp(mode, "wrap")) {
@@ -720,9 +827,26 @@ int main(int argc, char **argv)
         for (int rice = 0; rice <= 4; rice++) {
             for (int offset = 0; offset < 4; offset++) {
                 for (int rep = 0; rep < 6; rep++) {
-                    wrap_block(&blk, rice, offset);
-                    fprintf(trace_file, "# err %d\n", blk.err);
-                    encode(&blk);
+                    wrap_block(&blk, rice, offset, 0);
+                    memset(stat_coeff, 0, sizeof stat_coeff);
+                    stat_follows = 0;
+                    emit(&blk, 1);
+                    blocks++;
+                    errs++;
+                }
+            }
+        }
+        /* Above Rice parameter 4, under persistent Rice adaptation: the code starts at the
+           parameter from its counter, or one below it and is raised by an earlier code */
+        for (int rice = 5; persist && rice <= 14; rice++) {
+            for (int offset = 0; offset < 4; offset++) {
+                for (int rep = 0; rep < 6; rep++) {
+                    int start = rice - (rep & 1), cidx = rnd_range(0, 2);
+                    wrap_block(&blk, rice, offset, start);
+                    blk.cidx = cidx;
+                    stat_coeff[2 * (cidx == 0)] = 4 * start + rnd_range(0, start == 14 ? 0 : 3);
+                    stat_follows = 0;
+                    emit(&blk, 1);
                     blocks++;
                     errs++;
                 }
@@ -738,7 +862,7 @@ int main(int argc, char **argv)
                     force_kind = kind;
                     random_block(&blk, log2, cidx, -1, 0);
                     force_kind = -1;
-                    encode(&blk);
+                    emit(&blk, 0);
                     blocks++;
                 }
             }
@@ -750,7 +874,7 @@ int main(int argc, char **argv)
         for (int cidx = 0; cidx < 3; cidx++) {
             for (int rep = 0; rep < 6; rep++) {
                 random_block(&blk, log2, cidx, rep % 3, 0);
-                encode(&blk);
+                emit(&blk, 0);
                 blocks++;
             }
         }
@@ -762,15 +886,26 @@ int main(int argc, char **argv)
             log2 = rnd_range(2, 4);
         if (rnd_range(0, 59) == 0)
             err = rnd_range(0, 1) ? ERR_LEVEL_RANGE : ERR_PREFIX_LIMIT;
+        /* Under persistent Rice adaptation, drive the counters up with large levels for 400
+           blocks, then down with small ones for 200 */
+        if (persist) {
+            level_style = (blocks % 600) < 400 ? 2 : 0;
+            maybe_reload();
+        }
         random_block(&blk, log2, cidx, -1, err);
-        if (err)
-            fprintf(trace_file, "# err %d\n", err);
-        errs += err != 0;
-        encode(&blk);
+        emit(&blk, 1);
+        errs += blk.err != 0;
         blocks++;
     }
+    if (persist)
+        fprintf(trace_file, "# stat 1 %d %d %d %d %d\n", stat_follows, stat_coeff[0], stat_coeff[1],
+                stat_coeff[2], stat_coeff[3]);
     fclose(trace_file);
     fclose(rec_file);
     printf("res_gen: %d blocks (%d with errors), %ld bins\n", blocks, errs, bins);
+    if (persist)
+        printf("res_gen: persistent Rice, largest cRiceParam %d %d %d %d, largest StatCoeff %d %d %d %d by sbType, %ld sub-blocks start above 4\n",
+               rice_reached[0], rice_reached[1], rice_reached[2], rice_reached[3], stat_reached[0],
+               stat_reached[1], stat_reached[2], stat_reached[3], starts_above4);
     return 0;
 }

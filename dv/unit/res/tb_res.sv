@@ -7,7 +7,7 @@ module tb_res #(
 
   localparam int MAX_IDLE = 20000;
 
-`include "tb_res_harness.svh"
+  `include "tb_res_harness.svh"
 
   int blocks;
   int err_blocks;
@@ -81,6 +81,41 @@ module tb_res #(
   int closes_before_abort;
   int records_seen;
 
+  // StatCoeff counters: the model's counters at each block start are checked when they follow
+  // from the previous block, in the cycle after the handoff, once the write of the tb_done
+  // cycle has landed. An aborted block starts again from its own start counters.
+  bit stat_synced;
+  bit stat_check_pending;
+  logic [4*`NEL_STAT_W-1:0] stat_check_value;
+  logic [4*`NEL_STAT_W-1:0] stat_snapshot;
+  int stat_checks;
+  int persist_blocks;
+
+  task automatic check_stat(input logic [4*`NEL_STAT_W-1:0] want, input string when);
+    stat_checks++;
+    if (stat_coeff !== want) begin
+      fail($sformatf(
+           "StatCoeff %0d %0d %0d %0d %s, expected %0d %0d %0d %0d",
+           stat_model[0],
+           stat_model[1],
+           stat_model[2],
+           stat_model[3],
+           when,
+           want[5:0],
+           want[11:6],
+           want[17:12],
+           want[23:18]
+           ));
+    end else begin
+      passed++;
+    end
+  endtask
+
+  // Block index of the block at trace entry p, past its error mark
+  function automatic int block_at(input int p);
+    return x_block[(t_kind[p]==K_ERR)?p+1 : p];
+  endfunction
+
   function automatic int next_block(input int from);
     int p;
     p = from;
@@ -90,11 +125,27 @@ module tb_res #(
 
   // Hand the block at trace entry p over
   task automatic start_block(input int p);
+    int b;
     tpos = p;
     expect_err = 0;
     if (t_kind[tpos] == K_ERR) begin
       expect_err = t_a[tpos];
       tpos++;
+    end
+    b = x_block[tpos];
+    rice_persist = block_persist[b];
+    persist_blocks += block_persist[b];
+    if (block_has_stat[b]) begin
+      if (block_stat_follows[b] && stat_synced) begin
+        stat_check_pending = 1;
+        stat_check_value   = block_stat[b];
+      end else begin
+        foreach (stat_model[i]) stat_model[i] = block_stat[b][6*i+:6];
+      end
+      stat_snapshot = block_stat[b];
+      stat_synced   = 1;
+    end else begin
+      stat_snapshot = stat_coeff;
     end
     drive_block();
     starting   = 1;
@@ -125,6 +176,18 @@ module tb_res #(
   endtask
 
   task automatic finish_run();
+    if (final_has_stat && stat_synced) check_stat(final_stat, "after the last block");
+    if (persist_blocks != 0 && !exact_error_bin && (stat_writes_up == 0 || stat_writes_down == 0 ||
+                                                     stat_checks == 0))
+      fail("a run under persistent Rice adaptation without counter writes up, down or checks");
+    if (persist_blocks != 0)
+      $display(
+          "res: %0d blocks under persistent Rice adaptation, %0d StatCoeff checks, %0d writes up and %0d down",
+          persist_blocks,
+          stat_checks,
+          stat_writes_up,
+          stat_writes_down
+      );
     $display("res: %0d blocks (%0d with errors), %0d regular and %0d bypass bins in %0d cycles",
              blocks, err_blocks, bins_reg, bins_byp, cycles);
     if (abort_pct != 0) $display("res: %0d blocks aborted and replayed", aborts);
@@ -143,8 +206,13 @@ module tb_res #(
   // Report the held handoffs by block kind, and fail a kind that the run holds too rarely
   task automatic report_start_holds();
     string names[START_KINDS];
-    names = '{"transform skip allowed", "bypassed with explicit RDPCM",
-              "explicit RDPCM only", "bypassed only", "other"};
+    names = '{
+        "transform skip allowed",
+        "bypassed with explicit RDPCM",
+        "explicit RDPCM only",
+        "bypassed only",
+        "other"
+    };
     for (int k = 0; k < START_KINDS; k++) begin
       $display("res: held handoffs, %s: %0d of %0d blocks", names[k], start_holds[k],
                start_blocks[k]);
@@ -228,10 +296,14 @@ module tb_res #(
     ret_pos = 0;
     b2b_starts = 0;
     foreach (late_starts[i]) late_starts[i] = 0;
-    start_hold = 0;
+    start_hold  = 0;
     start_check = 0;
     foreach (start_blocks[i]) start_blocks[i] = 0;
     foreach (start_holds[i]) start_holds[i] = 0;
+    stat_synced = 0;
+    stat_check_pending = 0;
+    stat_checks = 0;
+    persist_blocks = 0;
 
     forever begin
       @(posedge clk);
@@ -247,6 +319,10 @@ module tb_res #(
       abort = 1'b0;
       tb_valid = 1'b0;
       starting = 0;
+
+      // Check the counters that a block starts with
+      if (stat_check_pending) check_stat(stat_check_value, "at a block start");
+      stat_check_pending = 0;
 
       // Check that a held handoff waits in P_START
       if (start_check && dut.phase_reg !== PHASE_START) begin
@@ -265,6 +341,7 @@ module tb_res #(
         aborts++;
         closes_before_abort = closes_seen;
         check_kept = 1;
+        foreach (stat_model[i]) stat_model[i] = stat_snapshot[6*i+:6];
         replay_pos = block_start_pos;
         tpos = block_start_pos;
         start_hold = 0;
@@ -295,7 +372,11 @@ module tb_res #(
               99
           ) < b2b_pct) begin
         p = next_block(tpos + 1);
-        if (p < t_kind.size() && !(t_kind[p] == K_ERR && rec_busy)) begin
+        if (p < t_kind.size() && !(t_kind[p] == K_ERR && rec_busy) && !(block_has_stat[block_at(
+                p
+            )] && !block_stat_follows[block_at(
+                p
+            )])) begin
           ret_pending = 1;
           ret_pos = tpos;
           b2b_starts++;
@@ -388,10 +469,10 @@ module tb_res #(
 
       if (debug) begin
         $display(
-            "%0t act=%0d phase=%0d s2=%0d/%0d/%0d fire=%0d bin=%0d bits=%b n=%0d used=%0d done=%0d c0=%0d/%0d/%0d c1=%0d/%0d/%0d tpos=%0d pre=%0d suf=%0d",
+            "%0t act=%0d phase=%0d s2=%0d/%0d/%0d fire=%0d bin=%0d bits=%b n=%0d used=%0d done=%0d c0=%0d/%0d/%0d c1=%0d/%0d/%0d tpos=%0d pre=%0d suf=%0d rice=%0d",
             $time, active, dut.phase_reg, hold_op, hold_ctx, hold_n, s2_fire, s2_bin, s2_byp_bits,
             s2_byp_n, byp_used, byp_done, c0_op, c0_ctx, c0_n, c1_op, c1_ctx, c1_n, tpos,
-            dut.u_byp.prefix_reg, dut.u_byp.suffix_reg);
+            dut.u_byp.prefix_reg, dut.u_byp.suffix_reg, dut.u_byp.rice_reg);
       end
 
       // Count the sub-blocks an injected block closes, and abort one to three cycles
@@ -452,8 +533,9 @@ module tb_res #(
                  "error %0d raised after %0d operations past the trace", res_err_code, past_trace));
           else passed++;
         end
-        abort  = 1'b1;
+        abort = 1'b1;
         active = 0;
+        stat_synced = 0;
         err_blocks++;
         blocks++;
         while (tpos < t_kind.size() && t_kind[tpos] != K_E) tpos++;

@@ -8,7 +8,7 @@ module tb_res_abort #(
   localparam int MAX_CYCLES = 20000;
   localparam int DRAIN_CYCLES = 8;
 
-`include "tb_res_harness.svh"
+  `include "tb_res_harness.svh"
 
   int runs;
   int window_before;
@@ -52,6 +52,12 @@ module tb_res_abort #(
           read_error_kind[CLOSE_SIGN], read_error_kind[CLOSE_REMAINING],
           read_error_kind[CLOSE_MIXED], read_error_kind[CLOSE_REGULAR], read_error_escape,
           read_error_block_end);
+    end
+    // The counter ports are tied off, so no counter is ever written
+    if (stat_writes_up + stat_writes_down != 0) begin
+      $display("FAIL: %0d StatCoeff writes without persistent Rice adaptation",
+               stat_writes_up + stat_writes_down);
+      failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("test_res_abort failed");
@@ -195,7 +201,7 @@ module tb_res_abort #(
         hold_op  = `NEL_OP_NONE;
       end else if (active && s2_fire) begin
         from = tpos;
-        op = hold_op;
+        op   = hold_op;
         if (hold_op == `NEL_OP_REG) begin
           tpos++;
           take_candidate(s2_bin);
@@ -304,7 +310,7 @@ module tb_res_abort #(
   initial begin
     string trace_path, rec_path;
     int ref_close[$];
-    int ref_kind[$];
+    int ref_kind [$];
     int swept;
     int at;
     passed = 0;
@@ -323,7 +329,7 @@ module tb_res_abort #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("before=%d", window_before)) window_before = 3;
     if (!$value$plusargs("after=%d", window_after)) window_after = 4;
-    fire_at_abort = $test$plusargs("fire_at_abort");
+    fire_at_abort   = $test$plusargs("fire_at_abort");
     every_sub_block = $test$plusargs("every_sub_block");
     if (!$value$plusargs("halt=%d", halt_cycles)) halt_cycles = 0;
     debug = $test$plusargs("debug");

@@ -14,6 +14,11 @@
   logic tb_ts_ctx;
   logic tb_explicit;
   logic tb_implicit;
+  logic rice_persist;
+  wire [4*`NEL_STAT_W-1:0] stat_coeff;
+  wire stat_wr_en;
+  wire [1:0] stat_wr_idx;
+  wire [`NEL_STAT_W-1:0] stat_wr_value;
   wire tb_done;
   wire res_err;
   wire [7:0] res_err_code;
@@ -51,6 +56,11 @@
       .tb_ts_ctx    (tb_ts_ctx),
       .tb_explicit  (tb_explicit),
       .tb_implicit  (tb_implicit),
+      .rice_persist (rice_persist),
+      .stat_coeff   (stat_coeff),
+      .stat_wr_en   (stat_wr_en),
+      .stat_wr_idx  (stat_wr_idx),
+      .stat_wr_value(stat_wr_value),
       .tb_done      (tb_done),
       .res_err      (res_err),
       .res_err_code (res_err_code),
@@ -79,6 +89,33 @@
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
+
+  // StatCoeff counters of nel_ctx: registered, one write per cycle
+  logic [`NEL_STAT_W-1:0] stat_model[4];
+  int stat_writes_up;
+  int stat_writes_down;
+  assign stat_coeff = {stat_model[3], stat_model[2], stat_model[1], stat_model[0]};
+  always @(posedge clk) begin
+    if (rst_n && stat_wr_en) begin
+      if (stat_wr_value > stat_model[stat_wr_idx]) stat_writes_up++;
+      else stat_writes_down++;
+      stat_model[stat_wr_idx] <= stat_wr_value;
+    end
+  end
+
+  // Counters of the model at the start of each block, from the generator's stat lines: the
+  // flag, whether they follow from the previous block, and the four counters
+  bit block_has_stat[$];
+  bit block_persist[$];
+  bit block_stat_follows[$];
+  logic [4*`NEL_STAT_W-1:0] block_stat[$];
+  int x_block[int];
+  bit stat_pending;
+  bit stat_pending_persist;
+  bit stat_pending_follows;
+  logic [4*`NEL_STAT_W-1:0] stat_pending_value;
+  bit final_has_stat;
+  logic [4*`NEL_STAT_W-1:0] final_stat;
 
   // Trace entries
   localparam int K_X = 0;
@@ -152,6 +189,7 @@
   task automatic read_trace(input string path);
     int fd, n, a, b, c, d, e, f, g, h, x, y, kind;
     string line;
+    stat_pending = 0;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("FAIL: cannot open trace %s", path);
@@ -195,6 +233,12 @@
           block_start.push_back(t_kind.size());
           block_first_sb.push_back(sb_pos.size());
           block_sb_count.push_back(0);
+          x_block[t_kind.size()] = block_start.size() - 1;
+          block_has_stat.push_back(stat_pending);
+          block_persist.push_back(stat_pending && stat_pending_persist);
+          block_stat_follows.push_back(stat_pending && stat_pending_follows);
+          block_stat.push_back(stat_pending ? stat_pending_value : '0);
+          stat_pending = 0;
         end
         "R": begin
           n = $sscanf(line, "R %d %d", a, b);
@@ -220,6 +264,13 @@
             block_sb_count[block_sb_count.size()-1]++;
             continue;
           end
+          if ($sscanf(line, "# stat %d %d %d %d %d %d", a, b, c, d, e, f) == 6) begin
+            stat_pending = 1;
+            stat_pending_persist = (a != 0);
+            stat_pending_follows = (b != 0);
+            stat_pending_value = {f[5:0], e[5:0], d[5:0], c[5:0]};
+            continue;
+          end
           if ($sscanf(line, "# err %d", a) == 1) kind = K_ERR;
           else continue;
         end
@@ -231,6 +282,8 @@
       t_f.push_back(c);
     end
     $fclose(fd);
+    final_has_stat = stat_pending;
+    final_stat = stat_pending_value;
   endtask
 
   // Read the coefficient and TU records of the record file, after the trace
@@ -346,6 +399,10 @@
     tb_ts_ctx = 1'b0;
     tb_explicit = 1'b0;
     tb_implicit = 1'b0;
+    rice_persist = 1'b0;
+    foreach (stat_model[i]) stat_model[i] = '0;
+    stat_writes_up = 0;
+    stat_writes_down = 0;
     s2_op = `NEL_OP_NONE;
     s2_fire = 1'b0;
     s2_bin = 1'b0;

@@ -3,7 +3,7 @@
 RES_UNIT_DIR := dv/unit/res
 RES_RTL := rtl/eng/nel_res_scan4.v rtl/eng/nel_res_scan4_inv.v rtl/eng/nel_res_scansb.v \
   rtl/eng/nel_res_scansb_inv.v rtl/eng/nel_res_sigctx.v rtl/eng/nel_res_byp.v rtl/eng/nel_res_byp_walk.v \
-  rtl/eng/nel_res_byp_suffix.v rtl/eng/nel_res_byp_level.v \
+  rtl/eng/nel_res_byp_suffix.v rtl/eng/nel_res_byp_level.v rtl/eng/nel_res_stat.v \
   rtl/eng/nel_res_rec.v rtl/eng/nel_res_look.v rtl/eng/nel_res_sig.v rtl/eng/nel_res_cand.v \
   rtl/eng/nel_res.v
 RES_CHECKERS := dv/checkers/nel_res_chk.sv dv/checkers/nel_res_byp_chk.sv
@@ -35,6 +35,15 @@ RES_TS_RUNS := 51:1500:85:10:0:0 52:1500:100:0:0:0 53:1500:60:40:50:0 54:1500:85
 # generator mode
 RES_START_RUNS := 61:1500:85:10:50:0:0:tstools 62:1500:100:0:70:50:0:tstools \
   63:1500:60:40:30:0:50:tstools 64:1500:85:10:50:50:0:random
+# Persistent Rice adaptation: generated blocks whose testbench plays the StatCoeff counters,
+# with large levels that drive every counter to 56 and cRiceParam to 14 and small ones that
+# bring them down: seed, blocks, fire percent, almost-full percent, percent of handoffs held,
+# percent of handoffs in the tb_done cycle (with other values on the block fields between
+# handoffs), percent of good blocks aborted and generator mode
+RES_RICE_RUNS := 71:1500:85:10:0:0:0:random 72:1500:100:0:0:60:0:random \
+  73:1500:60:40:50:0:0:tstools 74:1500:85:10:0:0:50:random 75:1500:85:25:40:50:30:tstools
+RES_RICE_REACHED := largest cRiceParam 14 14 14 14, largest StatCoeff 56 56 56 56
+
 # Model streams: seed and encoder options
 RES_MODEL_RUNS := 1: 2: 3:--tskip 4:--bypass 5:--escapes 6:--tskip,--density,3 7:--no-sdh 8:--escapes,--tskip
 # Model streams of 4:2:2 and 4:4:4: seed, percent of handoffs in the tb_done cycle and
@@ -112,6 +121,17 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	  $(call sim_run,tb_res,../files.f,+trace=start$$seed.trace +records=start$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +start_hold_pct=$$hold $$extra,$$seed) \
 	    >start$$seed.log 2>&1 || { tail -20 start$$seed.log; exit 1; }; \
 	  grep '^res: \(held\|handoffs\|[0-9]* blocks aborted\)' start$$seed.log; tail -1 start$$seed.log; runs=$$((runs + 1)); \
+	done; \
+	for run in $(RES_RICE_RUNS); do \
+	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; hold=$$5; b2b=$$6; pct=$$7; mode=$$8; \
+	  extra=; [ "$$hold" = 0 ] || extra="+start_hold_pct=$$hold"; [ "$$b2b" = 0 ] || extra="$$extra +b2b_pct=$$b2b +field_noise"; \
+	  [ "$$pct" = 0 ] || extra="$$extra +abort_pct=$$pct"; \
+	  echo "test_res: persistent Rice, generated seed $$seed ($$mode), $$count blocks, $$hold% held, $$b2b% in the tb_done cycle, $$pct% aborted"; \
+	  ../res_gen $$seed $$count rice$$seed.trace rice$$seed.hex $$mode persist >rice$$seed.gen; cat rice$$seed.gen; \
+	  grep -q "$(RES_RICE_REACHED)" rice$$seed.gen || { echo "test_res: seed $$seed does not reach cRiceParam 14 and StatCoeff 56 at every sbType"; exit 1; }; \
+	  $(call sim_run,tb_res,../files.f,+trace=rice$$seed.trace +records=rice$$seed.hex +fire_pct=$$fire +afull_pct=$$afull $$extra,$$seed) \
+	    >rice$$seed.log 2>&1 || { tail -20 rice$$seed.log; exit 1; }; \
+	  grep '^res: \(held\|handoffs\|[0-9]* blocks aborted\|[0-9]* blocks under\)' rice$$seed.log; tail -1 rice$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	for run in $(RES_MODEL_RUNS); do \
 	  seed=$${run%%:*}; opts=$$(echo "$${run#*:}" | tr ',' ' '); \
@@ -263,8 +283,10 @@ UNIT_TESTS += test_res_abort
 
 # Damaged remaining-level codes too long for any 16-bit level, whose level would wrap 32 bits if
 # decoded to the end: every Rice parameter and every start offset within a group of four bypass
-# bins, with PREFIX_LIMIT right after the prefix bin at the limit and no bin after it
-RES_WRAP_RUNS := 1:85:10 2:100:0
+# bins, with PREFIX_LIMIT right after the prefix bin at the limit and no bin after it. The runs
+# with persist add Rice parameters 5 to 14 under persistent Rice adaptation: seed, fire percent,
+# almost-full percent and the generator option.
+RES_WRAP_RUNS := 1:85:10 2:100:0 3:85:10:persist 4:100:0:persist
 
 .PHONY: test_res_wrap
 test_res_wrap: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
@@ -272,9 +294,9 @@ test_res_wrap: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
 	@mkdir -p $(RES_BUILD)/wrap
 	@cd $(RES_BUILD) && pass=0; fail=0; \
 	for run in $(RES_WRAP_RUNS); do \
-	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; fire=$$2; afull=$$3; name=wrap/s$$seed; \
-	  echo "test_res_wrap: seed $$seed, fire $$fire%, almost full $$afull%"; \
-	  if ./res_gen $$seed 0 $$name.trace $$name.hex wrap && \
+	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; fire=$$2; afull=$$3; option=$${4:-}; name=wrap/s$$seed; \
+	  echo "test_res_wrap: seed $$seed, fire $$fire%, almost full $$afull%$${option:+, $$option}"; \
+	  if ./res_gen $$seed 0 $$name.trace $$name.hex wrap $$option && \
 	     $(call sim_run,tb_res,files.f,+trace=$$name.trace +records=$$name.hex +fire_pct=$$fire +afull_pct=$$afull +exact_error_bin,$$seed) \
 	       >$$name.log 2>&1 && grep -q "^[1-9][0-9]* passed, 0 failed" $$name.log; then \
 	    pass=$$((pass + 1)); grep '^res:' $$name.log | tail -1; tail -1 $$name.log; \
