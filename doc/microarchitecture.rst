@@ -839,8 +839,12 @@ error that a bin raises is flagged in the cycle after that bin, and
 ``abort`` follows a cycle later, so the sub-block that holds the error bin
 is never closed before the abort.
 
-A block in which a ``coeff_abs_level_remaining`` prefix reached 13 is an
-exception. Only such a prefix can give a level outside 16 bits, so after
+A block in which a ``coeff_abs_level_remaining`` prefix reached the overflow
+length of its Rice parameter is an exception. The overflow length is the
+shortest prefix whose largest level lies outside 16 bits, capped at 13, which
+makes it 13 for Rice parameters 0 to 4, 12 to 5 for parameters 5 to 12, 3 for
+parameter 13 and 1 for parameter 14. Only such a prefix can give a level
+outside 16 bits, so after
 its last bin ``nel_res`` presents ``NONE`` with reason ``RECORD`` until every
 record is written, as in the ``TAIL`` phase below. From that prefix on, every
 later sub-block of the block also waits in the ``HOLD`` phase after its last
@@ -848,7 +852,7 @@ bin until the writer has checked its bank. A ``LEVEL_RANGE`` error is
 therefore raised after the last bin of its sub-block, with no bin of the
 next sub-block decoded, and always while the block still owns S1.
 
-The unit is split into ten parts.
+The unit is split into eleven parts.
 
 .. list-table::
    :header-rows: 1
@@ -869,6 +873,8 @@ The unit is split into ten parts.
      - suffix lengths and Rice raise tables of the bypass FSM, prepared a cycle ahead
    * - ``nel_res_byp_level``
      - the coefficient list of the bypass FSM and its finished levels
+   * - ``nel_res_stat``
+     - the block's copy of the ``StatCoeff`` counters, the Rice parameter that starts each sub-block and the counter update
    * - ``nel_res_rec``
      - two sub-block banks, level reconstruction, sign data hiding and the coefficient record writer
    * - ``nel_res_look``
@@ -951,15 +957,31 @@ cycle. Three child modules do the work around that state.
      - holds the list of coefficients still needing a code with the base levels of its first three entries, and registers the one or two levels that end in a cycle for the bank write in the next cycle
 
 The Rice parameter tables that the walk and the suffix preparation share
-(suffix length and raise table) are functions in ``nel_res_rice.vh``.
+(suffix length, raise table, prefix limit and overflow length) are functions
+in ``nel_res_rice.vh``.
+
+The Rice parameter runs from 0 to 14, kept both in binary and one-hot. Every
+sub-block starts at the parameter that ``nel_res_stat`` gives, which is 0
+without persistent Rice adaptation. A raise is capped at 4 without it and at
+14 with it, and no code that passes the prefix limit can raise parameter 14.
+The raise tables index the last four suffix bits of a code. Up to Rice
+parameter 4 they hold the whole suffix. Above it a code with fewer than two
+prefix ones never raises, a code with three or more always does, and a code
+with exactly two raises only when its suffix bits above the last four are all
+ones. A register (``upper_ones_reg``) flags that these bits are all ones so
+far, and it gates the raise of such a code in the walk.
 
 Up to two codes end in one cycle. When a second code ends, the cycle's use
 ends after its last bin, and ``res_byp_used`` can then be below
 ``s2_byp_n`` without ``res_byp_done``. An escape code may span any number of
-cycles. The prefix limit of ``PREFIX_LIMIT`` (18 - cRiceParam ones for
-cRiceParam 0 to 4) is a table with one entry per Rice parameter, worked out
-by a constant function from the level range, and the limit of the current
-code is picked by the one-hot Rice parameter, so no adder feeds the walk. A
+cycles. The prefix limit of ``PREFIX_LIMIT`` is a table with one entry per
+Rice parameter from 0 to 14, worked out by a constant function from the level
+range (18 - cRiceParam ones up to parameter 12, 4 ones at 13 and 2 at 14), and
+the limit of the current code is picked by the one-hot Rice parameter, so no
+adder feeds the walk. A second code of a cycle has at most three prefix ones
+in it, so only the limit of 2 at parameter 14 can stop it there. The stop
+search flags that case for each pattern from the end of the first code and
+the one-hot parameter, with the raise of the first code taken into account. A
 code that passes the limit has at most 14 suffix bits, which the 16-bit
 accumulator holds. A group stopped at the limit never reports
 ``res_byp_done``, so no sub-block is closed by the bins that follow the
@@ -993,6 +1015,53 @@ the walk only selects the suffix length at the edge. The raise tables are regist
 choice of row for each count of prefix ones, and the row is picked after the
 edge, because the late bins can't also steer 64 table bits in the cycle where
 they arrive.
+
+``StatCoeff`` counters
+~~~~~~~~~~~~~~~~~~~~~~
+
+``nel_res_stat`` copies ``rice_persist`` and the four counters of
+``stat_coeff`` at ``tb_valid``, so a sub-block never waits on ``nel_ctx``.
+The counter of the block is ``StatCoeff[sbType]``, picked by the component
+and by ``transform_skip_flag`` or ``tb_bypass``. When a sub-block loads its
+remaining-level list, its first code starts at a quarter of that counter,
+and at 0 without the flag. The update depends only on the first code. A
+prefix of three ones or more means a value of at least 3 x 2^cRiceParam,
+which raises the counter. A prefix without ones and a suffix whose top bit is
+0 mean a value below 2^(cRiceParam - 1) (a value of 0 at parameter 0), which
+lowers a counter above 0. The finished level registers of
+``nel_res_byp_level`` give both, so the update is decided one cycle after the
+code ends, from registers, and drives ``stat_wr_en``, ``stat_wr_idx`` and
+``stat_wr_value`` in that cycle. A write is made only when the counter moves,
+only under the flag, and never in an ``abort`` cycle. The copy takes the same
+write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - earliest cycle
+   * - first code of a sub-block ends
+     - C
+   * - counter write on ``stat_wr_en``
+     - C + 1
+   * - last bin of the sub-block, ``byp_done``
+     - C or later
+   * - ``tb_done``
+     - one cycle after the last ``byp_done`` of the block, at least C + 1
+   * - remaining-level list of the next sub-block loaded
+     - two cycles after the ``byp_done``, at least C + 2
+
+The write is therefore made by the edge of ``tb_done`` at the latest, and
+the next sub-block of the same block reads the copy after it. A handoff in
+the ``tb_done`` cycle can meet the last write of the previous block, so the
+copy takes that write ahead of ``stat_coeff``. From the cycle after the write
+``nel_ctx`` holds the new value, so a ``WPP_SAVE`` or ``DEP_SAVE`` after the
+CTU copies it. The checker bound into ``nel_res_stat`` asserts that no write
+meets the load of a remaining-level list or an ``abort``, that every write
+moves its counter by one within 0 to 56, and that the counters never pass 56.
+The checker of ``nel_res`` asserts that no write is made while idle, and the
+checker of ``nel_res_byp`` that the Rice parameter never passes 14, nor 4
+without the flag.
 
 Records
 ~~~~~~~
@@ -1050,6 +1119,8 @@ in its own cycle.
    * - ``u_byp``: every register of the group state, ``u_level`` and ``u_suffix``
      - the pattern walk reads them, apart from the finished levels, the
        upper accumulator bits and the list ranks, which are kept (see below)
+   * - ``u_stat``: ``first_reg``
+     - marks the first code of the sub-block, set by the load that the greater-1 bin decides
    * - ``u_rec``: ``g1_we_reg``, ``g1_val_reg``, ``g2_we_reg``, ``g2_val_reg``, ``sign_we_reg``, ``sign_val_reg``, ``close_reg``
      - hold the bank writes of the bin for one cycle, with no logic after the bin
 
@@ -1109,9 +1180,9 @@ forwarding for the slots and levels that the next cycle writes.
 
 Synthesis of ``nel_res`` alone (``make synth_unit UNIT=nel_res``) at the
 ASAP7 slow corner with the project constraints, 650 ps port budgets, meets
-450 MHz with 13 ps to spare by the layout estimate, with about 15,650
-cells. The latest path runs from the scan order register to
-``res_c0_ctx``. The bypass results follow the late inputs through a
+450 MHz with 9 ps to spare by the layout estimate, with about 18,580
+cells. The latest path runs from a row choice of the raise tables
+(``u_suffix``) to ``res_byp_done``. The bypass results follow the late inputs through a
 16-way selection.
 
 The unit test (``make test_res``) replays bin traces against ``nel_res``
@@ -1148,6 +1219,21 @@ bypassed. The runs report the held blocks of each kind, and a run fails
 when it holds none of a kind of which it has at least 20 blocks. Two of
 the runs also hand blocks over in the ``tb_done`` cycle, and one injects
 aborts.
+
+Five generated runs code every block with persistent Rice adaptation. The
+testbench plays the ``StatCoeff`` counters of ``nel_ctx``. It drives
+``stat_coeff`` from registers and applies each write at its clock edge. The
+generator gives the counters that each block starts with, and the testbench
+compares its own counters with them in the cycle after every handoff that
+follows a block without an error, and after the last block. Other blocks (the
+first, those after an error, and those where the generator sets the counters
+as at a slice start or a wavefront load) load the counters instead, and an
+aborted block starts again from its own start counters. The levels are large
+for 400 blocks and then small for 200, so every counter reaches 56 and
+cRiceParam reaches 14 at every sbType, which the run checks in the
+generator's summary. The runs cover held handoffs, handoffs in the
+``tb_done`` cycle, aborts, and the transform-skip range-extension tools. A
+run that writes no counter up or down fails.
 
 The unit test sets ``TAIL_OVERLAP`` to 1. The same test replays intra-only libx265 streams (two pictures each,
 decoded by the reference model into traces) with ``s2_fire`` always high,
@@ -1253,7 +1339,12 @@ whose prefix is too long for any 16-bit level, so that its level would wrap
 a 32-bit accumulator if it were decoded to the end, at each Rice parameter
 from 0 to 4 and at each start offset within a group of four bypass bins
 from the first sign bin. The unit must raise ``PREFIX_LIMIT`` right after
-the prefix bin at the limit, with no bin decoded past it.
+the prefix bin at the limit, with no bin decoded past it. Two more runs do
+the same under persistent Rice adaptation at each Rice parameter from 5 to
+14, where the code either starts at the parameter from its counter or is
+raised to it by an earlier code of the sub-block. At parameter 14 that raise
+can leave the damaged code as the second code of a bypass group, which must
+stop at its second prefix one in the same cycle.
 
 Sequencer to ``nel_ctu``
 ------------------------
