@@ -177,8 +177,8 @@ module tb_res #(
 
   task automatic finish_run();
     if (final_has_stat && stat_synced) check_stat(final_stat, "after the last block");
-    if (persist_blocks != 0 && !exact_error_bin && (stat_writes_up == 0 || stat_writes_down == 0 ||
-                                                     stat_checks == 0))
+    if (persist_blocks != 0 && !exact_error_bin &&
+        (stat_writes_up == 0 || stat_writes_down == 0 || (stat_checks == 0 && !job_persist)))
       fail("a run under persistent Rice adaptation without counter writes up, down or checks");
     if (persist_blocks != 0)
       $display(

@@ -114,6 +114,7 @@
   bit stat_pending_persist;
   bit stat_pending_follows;
   logic [4*`NEL_STAT_W-1:0] stat_pending_value;
+  bit job_persist;
   bit final_has_stat;
   logic [4*`NEL_STAT_W-1:0] final_stat;
 
@@ -190,6 +191,7 @@
     int fd, n, a, b, c, d, e, f, g, h, x, y, kind;
     string line;
     stat_pending = 0;
+    job_persist  = $test$plusargs("rice_persist");
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("FAIL: cannot open trace %s", path);
@@ -235,7 +237,7 @@
           block_sb_count.push_back(0);
           x_block[t_kind.size()] = block_start.size() - 1;
           block_has_stat.push_back(stat_pending);
-          block_persist.push_back(stat_pending && stat_pending_persist);
+          block_persist.push_back(stat_pending ? stat_pending_persist : job_persist);
           block_stat_follows.push_back(stat_pending && stat_pending_follows);
           block_stat.push_back(stat_pending ? stat_pending_value : '0);
           stat_pending = 0;
@@ -262,6 +264,14 @@
             sb_escape.push_back(b != 0);
             sb_remaining.push_back(c);
             block_sb_count[block_sb_count.size()-1]++;
+            continue;
+          end
+          // A model stream of one slice per picture starts its counters at 0 in every job
+          if (job_persist && line.substr(0, 4) == "# job") begin
+            stat_pending = 1;
+            stat_pending_persist = 1;
+            stat_pending_follows = 0;
+            stat_pending_value = '0;
             continue;
           end
           if ($sscanf(line, "# stat %d %d %d %d %d %d", a, b, c, d, e, f) == 6) begin

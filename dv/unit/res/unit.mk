@@ -43,6 +43,12 @@ RES_START_RUNS := 61:1500:85:10:50:0:0:tstools 62:1500:100:0:70:50:0:tstools \
 RES_RICE_RUNS := 71:1500:85:10:0:0:0:random 72:1500:100:0:0:60:0:random \
   73:1500:60:40:50:0:0:tstools 74:1500:85:10:0:0:50:random 75:1500:85:25:40:50:30:tstools
 RES_RICE_REACHED := largest cRiceParam 14 14 14 14, largest StatCoeff 56 56 56 56
+# Model streams with persistent Rice adaptation, one slice per picture so that the counters
+# start at 0 in every job of the trace: seed, percent of handoffs in the tb_done cycle and
+# encoder options
+RES_RICE_MODEL_RUNS := 81:0:--large-levels,60,--tskip,--bypass \
+  82:60:--large-levels,90,--escapes,--tskip,--bypass,--chroma,3 \
+  83:0:--large-levels,40,--chroma,2,--tskip,--bitdepth,10 84:60:--large-levels,80,--frames,3,--tskip,--bypass
 
 # Model streams: seed and encoder options
 RES_MODEL_RUNS := 1: 2: 3:--tskip 4:--bypass 5:--escapes 6:--tskip,--density,3 7:--no-sdh 8:--escapes,--tskip
@@ -132,6 +138,19 @@ test_res: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	  $(call sim_run,tb_res,../files.f,+trace=rice$$seed.trace +records=rice$$seed.hex +fire_pct=$$fire +afull_pct=$$afull $$extra,$$seed) \
 	    >rice$$seed.log 2>&1 || { tail -20 rice$$seed.log; exit 1; }; \
 	  grep '^res: \(held\|handoffs\|[0-9]* blocks aborted\|[0-9]* blocks under\)' rice$$seed.log; tail -1 rice$$seed.log; runs=$$((runs + 1)); \
+	done; \
+	for run in $(RES_RICE_MODEL_RUNS); do \
+	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; b2b=$$2; opts=$$(echo "$$3" | tr ',' ' '); \
+	  extra=; [ "$$b2b" = 0 ] || extra="+b2b_pct=$$b2b +field_noise"; \
+	  echo "test_res: persistent Rice, model stream seed $$seed $$opts, $$b2b% of handoffs in the tb_done cycle"; \
+	  $(NELMODEL) encode --seed $$seed --persistent-rice $$opts -o rice_model$$seed.bin >rice_model$$seed.enc.log 2>&1; \
+	  $(NELMODEL) decode rice_model$$seed.bin --trace rice_model$$seed.trace --records rice_model$$seed.hex --summary \
+	    >rice_model$$seed.summary; \
+	  awk '$$1 == "job" && !($$4 == "0x00" && $$12 == 1 && $$22 == 14 && $$24 == 56) { bad = 1 } END { exit bad }' \
+	    rice_model$$seed.summary || { echo "test_res: model stream $$seed has an error, more than one slice, or stops below cRiceParam 14 or StatCoeff 56"; cat rice_model$$seed.summary; exit 1; }; \
+	  $(call sim_run,tb_res,../files.f,+trace=rice_model$$seed.trace +records=rice_model$$seed.hex +rice_persist $$extra,$$seed) \
+	    >rice_model$$seed.log 2>&1 || { tail -20 rice_model$$seed.log; exit 1; }; \
+	  grep '^res: \(handoffs\|[0-9]* blocks under\)' rice_model$$seed.log; tail -1 rice_model$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	for run in $(RES_MODEL_RUNS); do \
 	  seed=$${run%%:*}; opts=$$(echo "$${run#*:}" | tr ',' ' '); \
