@@ -1236,7 +1236,12 @@ for 400 blocks and then small for 200, so every counter reaches 56 and
 cRiceParam reaches 14 at every sbType, which the run checks in the
 generator's summary. The runs cover held handoffs, handoffs in the
 ``tb_done`` cycle, aborts, and the transform-skip range-extension tools. A
-run that writes no counter up or down fails.
+run that writes no counter up or down fails. Four streams of the reference
+model, coded with ``--persistent-rice`` and ``--large-levels`` in one slice
+per picture, are replayed as well. The testbench starts their counters at 0
+in every job and plays them from the unit's writes, so only the records
+check the counters there. Every job of these streams must reach cRiceParam 14
+and ``StatCoeff`` 56 by the model's summary.
 
 The unit test sets ``TAIL_OVERLAP`` to 1. The same test replays intra-only libx265 streams (two pictures each,
 decoded by the reference model into traces) with ``s2_fire`` always high,
