@@ -18,6 +18,7 @@ COV_GROUPS ?= \
   top:test_top \
   eng_model:test_eng_model \
   res_rice:test_res_rice \
+  res_rice_model:test_res_rice_model \
   res_abort_escapes:test_res_abort_escapes \
   res_abort_closes:test_res_abort_closes \
   hdr:test_hdr \

@@ -91,7 +91,7 @@ $(RES_BUILD)/res_gen: $(RES_UNIT_DIR)/res_gen.c
 # test_res is split into parts that share the run folder and write files of their own names,
 # so that make -j and the coverage groups can run them side by side. Each run list belongs to
 # exactly one part, and test_res runs every part in the order below.
-RES_PARTS := gen gen_abort ts start rice model b2b
+RES_PARTS := gen gen_abort ts start rice rice_model model b2b
 
 # Close a part: count its runs for test_res
 res_part_done = echo "test_res_$(1): $$runs runs"; echo $$runs >$(1).runs; echo "$$runs passed, 0 failed"
@@ -168,9 +168,9 @@ test_res_start: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
 	done; \
 	$(call res_part_done,start)
 
-# Persistent Rice adaptation: generated blocks, then model streams
+# Persistent Rice adaptation: generated blocks
 .PHONY: test_res_rice
-test_res_rice: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
+test_res_rice: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
 	@echo "test_res_rice: residual coding, persistent Rice adaptation"
 	@mkdir -p $(RES_BUILD)/main
 	@set -e; cd $(RES_BUILD)/main; rm -f rice.runs; runs=0; \
@@ -185,6 +185,14 @@ test_res_rice: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	    >rice$$seed.log 2>&1 || { tail -20 rice$$seed.log; exit 1; }; \
 	  grep '^res: \(held\|handoffs\|[0-9]* blocks aborted\|[0-9]* blocks under\)' rice$$seed.log; tail -1 rice$$seed.log; runs=$$((runs + 1)); \
 	done; \
+	$(call res_part_done,rice)
+
+# Persistent Rice adaptation: model streams
+.PHONY: test_res_rice_model
+test_res_rice_model: $(RES_BUILD)/files.f $(NELMODEL)
+	@echo "test_res_rice_model: residual coding, model streams with persistent Rice adaptation"
+	@mkdir -p $(RES_BUILD)/main
+	@set -e; cd $(RES_BUILD)/main; rm -f rice_model.runs; runs=0; \
 	for run in $(RES_RICE_MODEL_RUNS); do \
 	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; b2b=$$2; opts=$$(echo "$$3" | tr ',' ' '); \
 	  extra=; [ "$$b2b" = 0 ] || extra="+b2b_pct=$$b2b +field_noise"; \
@@ -198,7 +206,7 @@ test_res_rice: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen $(NELMODEL)
 	    >rice_model$$seed.log 2>&1 || { tail -20 rice_model$$seed.log; exit 1; }; \
 	  grep '^res: \(handoffs\|[0-9]* blocks under\)' rice_model$$seed.log; tail -1 rice_model$$seed.log; runs=$$((runs + 1)); \
 	done; \
-	$(call res_part_done,rice)
+	$(call res_part_done,rice_model)
 
 # Model streams, then the same streams with back-to-back handoffs, then libx265 streams
 .PHONY: test_res_model
