@@ -1970,10 +1970,9 @@ coverage run's time limit. ``ENG_MODEL_RUNS`` on the make command line
 selects some of the simulations (``set_q22``, ``set_q37``, ``natural``,
 ``encoder``, ``rice`` and ``bs_errors``).
 
-Nine clean streams (``ENG_MODEL_BS_ERRORS``: 64x64 intra, six slices,
+Eight clean streams (``ENG_MODEL_BS_ERRORS``: 64x64 intra, six slices,
 dependent slices, wavefronts, non-uniform tiles, PCM at 10 bits, P and B
-pictures, 4:4:4, and 4:4:4 with persistent Rice adaptation, wavefronts and
-dependent slice segments) also take bitstream read errors, 215 runs in all, in a
+pictures, and 4:4:4) also take bitstream read errors, 205 runs in all, in a
 sixth simulation of the same target. A clean run counts the stream's
 bitstream beats, and each run then answers one beat drawn from the seed
 with an error response, so the error reaches

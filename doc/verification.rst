@@ -639,9 +639,12 @@ most 13 shows cRiceParam above 4.
      - not asserted
 
 ``rice_444b10wppdep`` also takes bitstream read errors at ten drawn beats
-(``rice_wppdep_bs``, in the simulation of the bitstream read errors), so
+(``rice_wppdep_bs``), as the streams of ``ENG_MODEL_BS_ERRORS`` do, so
 segments stop while their counters are in use and the next segment must
-start from cleared or restored counters.
+start from cleared or restored counters. These runs belong to the
+simulation of the Rice streams, because in Verilator the simulation of the
+other bitstream read errors already takes over 300 s of the 600 s limit
+(``make test_eng_model`` in the coverage build, beside other runs).
 
 ``make test_ctu_random`` replays six streams with the tool (``rrice_``),
 three of the settings above and three random streams that draw it on.

@@ -175,6 +175,14 @@ ENG_MODEL_RICE_DAMAGED := \
   rice_prefix_inter420b10~693~--width,128,--height,64,--bitdepth,10,--inter,--frames,2,$(ENG_RICE_LARGE),--escape-levels,26000,34500~06~rice_max=5~9 \
   rice_range~626~--width,128,--height,64,$(ENG_RICE_LARGE),--escape-levels,24576,32800,--frames,1~04~rice_max=14,stat_coeff_max=56~-
 
+# Bitstream read errors on a Rice stream, in the fields of ENG_MODEL_BS_ERRORS. They stop segments
+# whose counters are in use, with wavefronts and dependent slice segments, and the next segment
+# must start from cleared or restored counters. They run with the Rice streams, because the
+# simulation of the other bitstream read errors already takes over half of the coverage run's
+# time limit in Verilator.
+ENG_MODEL_RICE_BS_ERRORS := \
+  rice_wppdep_bs~rice_444b10wppdep~10
+
 # Encoder streams cut short: name, encoder seed, encoder options, bytes kept. The cut falls
 # in the second picture's slice data, one bin after a TU whose record waits behind the
 # previous TU's coefficient records, so that record must still be written after the OVERRUN.
@@ -219,8 +227,6 @@ ENG_MODEL_ERRORS := \
 # of slices6 abort the segment while the residual unit holds a sub-block for its range check and
 # the record writer still writes that sub-block's record. Beats 120 and 121 of tsrc64_444b8_q22
 # fail in the second picture's range while the first picture still decodes its last bytes.
-# rice_wppdep_bs stops segments whose StatCoeff counters are in use, with wavefronts and
-# dependent slice segments, and the next segment must start from cleared or restored counters.
 ENG_MODEL_BS_ERRORS := \
   tsrc64_bs~tsrc64_q22~40 \
   slices6_bs~slices6~40 \
@@ -230,7 +236,6 @@ ENG_MODEL_BS_ERRORS := \
   pcm16b10_bs~pcm16b10~20 \
   inter32_bs~inter32~15 \
   tsrc64_444b8_bs~tsrc64_444b8_q22~15 \
-  rice_wppdep_bs~rice_444b10wppdep~10 \
   slices6_hold~slices6~@46:60 \
   tsrc64_444b8_ahead~tsrc64_444b8_q22~@120:121
 
@@ -324,6 +329,10 @@ $(ENG_MODEL_MANIFEST): $(NELMODEL) dv/unit/eng/unit.mk dv/scripts/rice_reach.py 
 	  $(NELMODEL) encode --seed $$seed $$opts -o $$name.full.bin >/dev/null || exit 1; \
 	  head -c $$4 $$name.full.bin >$$name.bin; \
 	  echo "$$name $(ENG_MODEL_BUILD)/streams/$$name.bin" >>$@.new; \
+	done; \
+	for spec in $(ENG_MODEL_RICE_BS_ERRORS); do \
+	  set -- $$(echo "$$spec" | tr '~' ' '); \
+	  echo "$$1 $(ENG_MODEL_BUILD)/streams/$$2.bin bserr=$$3" >>$@.new; \
 	done; \
 	for spec in $(ENG_MODEL_ERRORS); do \
 	  set -- $$(echo "$$spec" | tr '~' ' '); \
