@@ -498,7 +498,7 @@ streams and checks of every other random test stay as they were.
 ``rext_headers`` accepts each transform-skip flag of the SPS range
 extension alone in a unit without transform skip, which none of them
 changes, so that unit must decode with its unedited bins. It still rejects
-the four other tools of the SPS range extension with ``HDR_UNSUP`` and
+three other tools of the SPS range extension with ``HDR_UNSUP`` and
 rejects ``log2_max_transform_skip_block_size_minus2`` of 4 with
 ``HDR_PARAM``.
 
@@ -513,6 +513,85 @@ transform-skip context in transform-skipped and bypassed blocks,
 ``explicit_rdpcm_flag`` 0 and 1 with each direction in both kinds of block,
 and a sub-block in which implicit RDPCM turns sign hiding off where
 ``signHidden`` would otherwise be 1. ``dv/tb/README.rst`` lists the bins.
+
+Persistent Rice tests
+=====================
+
+Persistent Rice adaptation is checked through the ports of both builds
+against the reference model, which applies ITU-T H.265, 9.3.3.11 and the
+storage rules of 9.3.1 and 9.3.2. The streams come from the model's encoder,
+because libx265 does not code the tool. As for the transform-skip tools,
+``dv/scripts/top_streams.py`` requires ffmpeg with ``-err_detect explode`` to
+decode each stream without a message, the model's headers to match
+ffmpeg's ``trace_headers``, and bit 44 of picture record word 2 to equal
+the ``persistent_rice_adaptation_enabled_flag`` that ffmpeg reads. Every
+stream codes ``cu_qp_delta``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - streams
+   * - ``rice_tools``
+     - small
+     - 8 encoder streams in 4:2:0, 4:2:2 and 4:4:4 at 8, 10 and 12 bits, each
+       with transform skip and ``cu_transquant_bypass_flag``, some with the
+       other transform-skip tools, P and B slices, wavefronts and dependent
+       segments, three with 90% of their levels from 24576 to 32767
+       (``--large-levels 90``) and one with 20%
+   * - ``rice_tools_large``
+     - large
+     - one 10-bit 4:4:4 stream of 16 pictures with the tool and every
+       transform-skip tool, on four engines
+   * - ``rice_sync``
+     - small
+     - wavefront pictures with dependent segments inside a row and at a
+       row start, three pictures of one
+       stream and then eight one-picture streams whose SPS turns the tool on
+       and off while the previous picture is decoding (``+REWRITE_ALL``),
+       each picture with the tool restoring nonzero counters at both kinds
+       of point (``+RICE_CARRIED``)
+   * - ``random_rice``, ``random_rice_inter``
+     - small
+     - 24 random streams each (seeds 9041 and 9042), intra-only and with P
+       and B slices, with the chroma format, bit depth, transform-skip tools
+       and persistent Rice adaptation drawn from the stream seed beside the
+       other options
+
+Before the run, the script requires from the model's summary that the
+``rice_tools`` streams hold a sub-block that starts with cRiceParam above 4,
+a code at cRiceParam 14 and a ``StatCoeff`` of 56, and that
+``rice_tools_large`` holds a sub-block that starts above 4.
+
+The testbench also follows the tool through the records that the block
+wrote (``nel_rice_walk`` in ``dv/tb/nel_rice_cov.sv``). From the levels of
+the coefficient records and the scan order given by the CU and TU records,
+it finds the value of every ``coeff_abs_level_remaining``, keeps the four
+counters as 9.3.3.11 gives them, and stores and restores them at the
+points of 9.3.1, found from the slice segment, tiles and CTU records. For
+each job without an error, its largest cRiceParam, largest ``StatCoeff``
+and count of sub-blocks starting above cRiceParam 4 must equal the model's
+``rice_max``, ``stat_coeff_max`` and ``rice_starts_above4``. This holds for
+the transform-skip tests too, where the cap of 4 applies. The model's
+summary does not say whether a restored counter was nonzero, so
+``rice_sync`` takes that from the walk. The random tests take
+``+RANDOM_RICE=1``, which sets the encoder's ``random_rice`` field, so the
+streams of the other random tests stay as they were.
+
+``rext_headers`` sets ``persistent_rice_adaptation_enabled_flag`` alone in a
+12-bit 4:4:4 libx265 unit coded without the tool. The header path accepts
+it, and the slice data then decodes differently, so that job is held to the
+model's completion and records, whatever they are, and is followed by its
+unedited twin.
+
+The cover points of these tests are the covergroups of ``nel_rice_cover`` in
+``dv/tb/nel_rice_cov.sv``, sampled from the walk of each job whose words
+equal the model's and whose picture record sets the tool: the tool, the
+largest cRiceParam up to 14, a sub-block that starts above cRiceParam 4,
+the largest ``StatCoeff`` up to 56, a nonzero counter restored at a
+wavefront row and at a dependent segment, and a counter moved for each
+``sbType``. ``dv/tb/README.rst`` lists the bins.
 
 Engine tests of persistent Rice adaptation
 ==========================================
@@ -775,8 +854,11 @@ line fails the run, as in the simulator, and so does a run longer than
 ``COV_RUN_LIMIT`` seconds of wall-clock time (600). Tests that share a build folder run in
 order within their group, the two top-level builds are made first, and the
 groups run in parallel (``COV_JOBS``, by default the number of cores).
-The four residual unit tests keep their runs in folders of their own, so
-each of them is a group. To run some groups alone, set ``COV_GROUPS`` to
+The residual unit tests and the parts of ``test_res`` and
+``test_res_abort`` (see Continuous integration) write files of their own
+names, so each of them is a group. The shared test inputs (``make -j
+test_prereqs``, with the stream sets of ``test_top``) are made before the
+groups start. To run some groups alone, set ``COV_GROUPS`` to
 them and ``COV_TOP_BUILDS`` to nothing when ``test_top`` is not among them.
 
 ``dv/coverage/report.py`` merges the data files with
@@ -859,7 +941,8 @@ Results
 The last run of ``make coverage`` was part of a ``make ci`` run at revision
 ``426c528`` on eight cores, and took 31 minutes with the default settings.
 Its longest group was ``test_res``, whose 51 runs took 1,817 s in
-Verilator beside the other groups. Every test passed in Verilator. The
+Verilator beside the other groups, before the test was split into the
+parts given under Continuous integration. Every test passed in Verilator. The
 report of that run failed on one exclusion of ``nel_hdr_pwt.v`` whose line
 had moved, and it passed once the exclusion named the new line (``make
 coverage_report`` on the same data). Every cover point of the test plan was
@@ -1055,3 +1138,136 @@ because the residual unit test let S2 fire in every ``tb_valid`` cycle and
 so never entered ``P_START``. Four new ``test_res`` runs hold the handoff
 there on a share of the blocks, and M46 is killed by them.
 
+Continuous integration
+======================
+
+``make ci`` is the test command of the README. It runs the steps below in
+order and ends with one summary line. ``JOBS`` sets how many jobs a step
+runs at a time, by default the number of cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - what runs
+   * - lint and elab
+     - ``make lint`` and ``make elab``
+   * - shared test inputs
+     - ``make -j test_prereqs``: the reference model, the file lists, the
+       stream sets of ``test_top`` and the streams of the engine test
+   * - tests
+     - every target of ``make test``, ``JOBS`` at a time, each with
+       ``make -k`` so that a failing part of a test does not stop its
+       other parts
+   * - mutants and formal
+     - ``dv/mutants/run.sh`` on the rows of ``MUTANT_TESTS``, and
+       ``make -j formal`` beside it
+   * - known failures
+     - ``make test_top_known`` when ``TOP_KNOWN`` names a test
+   * - coverage
+     - ``make coverage``, stopped after 4,500 s
+
+The proofs run beside the mutants because the last rows of the mutant table
+leave cores idle. The rows of ``dv/mutants/equivalent.tsv`` are queued first,
+since each runs its whole test and then a proof. ``make test_model`` checks
+its generated streams ``MODEL_JOBS`` at a time (4 by default), each into
+files of its own, and counts their checks as before.
+
+Parts of the residual tests
+---------------------------
+
+``test_res`` and ``test_res_abort`` are split into parts, and each part is
+a make target and a coverage group of its own. ``make test_res`` runs the
+parts of ``RES_PARTS`` one after another and adds up their runs, and
+``make -j3 test_res`` runs them side by side. The same holds for
+``RES_ABORT_PARTS``. The parts share the run folder (``build/res/main`` or
+``build/res/abort``), and every run keeps its file names, seed and
+plusargs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - runs
+   * - ``test_res_gen``
+     - ``RES_GEN_RUNS``
+   * - ``test_res_gen_abort``
+     - ``RES_GEN_ABORT_RUNS``
+   * - ``test_res_ts``
+     - ``RES_TS_RUNS``
+   * - ``test_res_start``
+     - ``RES_START_RUNS``
+   * - ``test_res_model``
+     - ``RES_MODEL_RUNS``, ``RES_FORMAT_RUNS``, the model streams again
+       with ``RES_B2B_MODEL_PCT``, and ``RES_X265``
+   * - ``test_res_b2b``
+     - ``RES_B2B_RUNS`` and ``RES_B2B_ABORT_RUNS``
+   * - ``test_res_abort_escapes``
+     - ``RES_ABORT_RUNS``
+   * - ``test_res_abort_closes``
+     - ``RES_CLOSE_RUNS``
+
+A new run list goes into the recipe of exactly one part. A new part needs
+its target, its name in ``RES_PARTS`` or ``RES_ABORT_PARTS``, and a group in
+``COV_GROUPS`` of ``dv/coverage/coverage.mk``, placed by its length so that
+the longest groups start first.
+
+Run time
+--------
+
+The last full ``make ci`` before this arrangement (revision ``426c528``,
+eight cores) took 3,596 s. Its steps ran one after another: lint and elab
+in 44 s, the shared test inputs in 31 s, the tests in 905 s, the mutants
+in 589 s, the proofs in 187 s and the coverage in 1,840 s. The tests
+waited on ``test_top``, which made its stream sets one after another for
+about 250 s, and on ``test_model`` (812 s). The coverage waited on its
+``test_res`` group (1,816 s), while ``test_res_abort`` took 1,180 s,
+``test_top`` 1,011 s and ``test_eng_model`` 973 s.
+
+The parts were timed as coverage groups after the coverage builds, three
+at a time (``make -j3 cov_group_res_gen ... COV_JOBS=3 COV_BUILD_JOBS=2``)
+on a machine shared with other work, with a load average between 7 and 17
+on its eight cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - coverage group
+     - time
+   * - ``res_gen`` (with the ``tb_res`` build)
+     - 406 s
+   * - ``res_gen_abort``
+     - 198 s
+   * - ``res_ts``
+     - 426 s
+   * - ``res_start``
+     - 397 s
+   * - ``res_model``
+     - 133 s
+   * - ``res_b2b``
+     - 488 s
+   * - ``res_abort_escapes`` (with the ``tb_res_abort`` builds)
+     - 517 s
+   * - ``res_abort_closes``
+     - 745 s
+
+The eight groups took 1,142 s together, and their sum of 3,310 s compares
+with the 2,996 s that ``test_res`` and ``test_res_abort`` took in the last
+full run. The longest part is now shorter than ``test_top``, so the
+coverage step waits on ``test_eng_model`` and on the total work of its
+groups, about 920 s per core by the group times of the last full run.
+``make test_model`` took 336 s with ``MODEL_JOBS=2`` beside 487 s for the
+previous script on the same load, with the same 1,156 checks and the same
+records. ``make test_prereqs`` took 187 s alone and 104 s with ``-j2``,
+and made the same 1,419 files.
+
+From these figures, and not from a full run, ``make ci`` is estimated at
+about 42 minutes on eight cores: 44 s for lint and elab, about 60 s for the
+shared test inputs, about 700 s for the tests (the suite of ``test_top``
+once its stream sets are made), about 640 s for the mutants with the proofs
+beside them (about 3,800 s of mutant rows and 1,150 s of proofs over eight
+cores), and about 1,050 s for the coverage. That is above the half hour
+that CI aims at. A previous ``make ci`` of 51 minutes used 268 minutes of
+processor time, which is 33.5 minutes spread over eight cores, so the
+present checks cannot finish in half an hour on eight cores, however they
+are arranged.
