@@ -677,7 +677,8 @@ same check runs on the 19 ``ts_`` streams of the test.
      - cRiceParam 14, StatCoeff 44, 103 starts
 
 The damaged streams draw their large levels from a range that reaches past
-32768 (``--escape-levels``), so a picture fails once a counter has climbed.
+32768 (``--escape-levels``), so a picture fails once the Rice parameter
+has climbed, through the counters or within a sub-block.
 Their headers must match ffmpeg's, but ffmpeg does not check the level
 range, so its silence on them would show nothing.
 The test checks that the model gives the listed error for every picture,
@@ -709,9 +710,9 @@ most 13 shows cRiceParam above 4.
      - ``PREFIX_LIMIT``
      - 5 or more (run of 13)
    * - ``rice_prefix_inter420b10``
-     - 4:2:0, 10 bits, P picture, 26000 to 34500
+     - 4:2:0, 10 bits, two pictures, the second inter, 26000 to 34500
      - ``PREFIX_LIMIT``
-     - 9 or more in the P picture (run of 9)
+     - 9 or more in the second picture (run of 9)
    * - ``rice_range``
      - 4:2:0, 8 bits, one picture, 24576 to 32800, StatCoeff 56 reached
      - ``LEVEL_RANGE``
