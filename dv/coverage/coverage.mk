@@ -17,6 +17,7 @@ COV_SIM        := $(COV_PYTHON) $(ROOT)/$(COV_DIR)/vlsim.py
 COV_GROUPS ?= \
   top:test_top \
   eng_model:test_eng_model \
+  res_rice:test_res_rice \
   res_abort_escapes:test_res_abort_escapes \
   res_abort_closes:test_res_abort_closes \
   hdr:test_hdr \

@@ -14,9 +14,11 @@ module nel_res_byp_walk (
     input  wire        group_error,
     input  wire [ 5:0] suffix_left,
     input  wire [ 3:0] suffix_low,
-    input  wire [ 2:0] rice,
-    input  wire [ 4:0] rice_hot,
-    input  wire [ 4:0] rice_up_hot,
+    input  wire        suffix_upper,
+    input  wire [ 3:0] rice,
+    input  wire [ 3:0] rice_cap,
+    input  wire [14:0] rice_hot,
+    input  wire [14:0] rice_up_hot,
     input  wire        first_last,
     input  wire        second_last,
     input  wire [ 1:0] second_base,
@@ -46,8 +48,7 @@ module nel_res_byp_walk (
 
   localparam [1:0] GROUP_COUNT = 2'd1;
   localparam [1:0] GROUP_REM = 2'd2;
-  localparam [2:0] RICE_MAX = 3'd4;
-  localparam RICE_VALUES = 5;
+  localparam RICE_VALUES = 15;
   localparam NODES = 31;
   localparam LENGTH_W = 6;
   localparam RAISE_W = 16;
@@ -73,7 +74,8 @@ module nel_res_byp_walk (
   // and look up the raise of a second code for both Rice parameters it can
   // have, which keeps counters and sums out of the walk. The limit of the
   // current code is picked by its one-hot Rice parameter. A second code has
-  // at most three prefix ones in the cycle, below every limit of the table.
+  // at most three prefix ones in the cycle, which only the limit of 2 at Rice
+  // parameter 14 can reach, so the stop search flags that case apart.
   reg [ 4:0] limit_before;
   reg [15:0] second_raise_keep[0:3];
   reg [15:0] second_raise_up  [0:3];
@@ -101,7 +103,7 @@ module nel_res_byp_walk (
     rice_below[0] = 1'b0;
     for (f = 0; f < 4; f = f + 1) begin
       suffix_left_is[f] = (suffix_left == f[5:0] + 6'd1);
-      rice_is[f] = (rice == f[2:0]);
+      rice_is[f] = (rice == f[3:0]);
       rice_below[f+1] = rice_is[f];
       for (g = 0; g < 4; g = g + 1) begin
         length_is[f][g] = (length_at[f] == g[5:0]);
@@ -118,6 +120,7 @@ module nel_res_byp_walk (
   reg [3:0] first_end_hot[0:15];
   reg [3:0] first_raise_hot[0:15];
   reg [3:0] second_end_hot[0:15];
+  reg [3:0] second_error_hot[0:15];
   reg [3:0] first_ends;
   reg [3:0] first_raises;
   reg [3:0] suffix_value;
@@ -140,6 +143,7 @@ module nel_res_byp_walk (
       stop_hot[q] = 4'd0;
       done_hot[q] = 4'd0;
       second_end_hot[q] = 4'd0;
+      second_error_hot[q] = 4'd0;
       first_ends = 4'd0;
       first_raises = 4'd0;
       for (s = 0; s < 4; s = s + 1) begin
@@ -171,20 +175,31 @@ module nel_res_byp_walk (
           end
         end
 
-        // End the current code inside its suffix
+        // End the current code inside its suffix. Above Rice parameter 4 the suffix
+        // bits above the last four are checked by suffix_upper.
         for (m = 0; s + m < 4; m = m + 1) begin
           code_ends = signs_done && suffix && suffix_left_is[m];
           suffix_value = suffix_low;
           for (i = s; i <= s + m; i = i + 1) begin
             suffix_value = {suffix_value[2:0], ((q >> (3 - i)) % 2) == 1};
           end
-          first_ends[s+m]   = first_ends[s+m] || code_ends;
-          first_raises[s+m] = first_raises[s+m] || (code_ends && raise_at[0][suffix_value]);
+          first_ends[s+m] = first_ends[s+m] || code_ends;
+          first_raises[s+m] = first_raises[s+m] ||
+              (code_ends && suffix_upper && raise_at[0][suffix_value]);
         end
       end
 
       first_end_hot[q]   = first_ends;
       first_raise_hot[q] = first_raises;
+
+      // Stop a next code at Rice parameter 14 at its second prefix one
+      for (i = 0; i + 2 < 4; i = i + 1) begin
+        rice_hit = first_raises[i] ? rice_hot[13] : rice_hot[14];
+        code_ends = first_ends[i] && !first_last && rice_hit &&
+            (((q >> (2 - i)) % 2) == 1) && (((q >> (1 - i)) % 2) == 1);
+        stop_hot[q][i+2] = stop_hot[q][i+2] || code_ends;
+        second_error_hot[q][i+2] = code_ends;
+      end
 
       // Stop at the end of the last code, or at the end of the next one,
       // whose prefix stays short and whose suffix has the raised Rice length
@@ -216,7 +231,7 @@ module nel_res_byp_walk (
   reg [5:0] node_prefix[0:NODES-1];
   reg [5:0] node_suffix_left[0:NODES-1];
   reg [3:0] node_suffix_value[0:NODES-1];
-  reg [2:0] node_rice[0:NODES-1];
+  reg [3:0] node_rice[0:NODES-1];
   reg node_second[0:NODES-1];
   reg node_stopped[0:NODES-1];
   reg node_error[0:NODES-1];
@@ -317,12 +332,13 @@ module nel_res_byp_walk (
             node_ones_index[j] = node_ones_index[(j-1)/2] + {1'b0, !node_second[(j-1)/2]};
             node_ones[j] = node_ones[(j-1)/2] + {2'd0, !node_second[(j-1)/2]};
             node_prefix[j] = node_prefix[(j-1)/2] + 6'd1;
-            if (!node_second[(j-1)/2] && limit_before[node_ones[(j-1)/2]+3'd1]) begin
+            if (node_second[(j-1)/2] ? second_error_hot[node_pattern][depth] :
+                limit_before[node_ones[(j-1)/2]+3'd1]) begin
               node_error[j]   = 1'b1;
               node_stopped[j] = 1'b1;
             end
           end else begin
-            length = node_second[(j-1)/2] ? {3'd0, node_rice[(j-1)/2]} : length_at[node_ones_index[(j-1)/2]];
+            length = node_second[(j-1)/2] ? {2'd0, node_rice[(j-1)/2]} : length_at[node_ones_index[(j-1)/2]];
             if (flat_end) begin
               code_end = 1'b1;
             end else begin
@@ -360,7 +376,7 @@ module nel_res_byp_walk (
           node_second_raise[j] = raise;
           node_stopped[j] = 1'b1;
         end
-        if (raise && (node_rice[j] < RICE_MAX)) node_rice[j] = node_rice[j] + 3'd1;
+        if (raise && (node_rice[j] < rice_cap)) node_rice[j] = node_rice[j] + 4'd1;
         node_second[j] = 1'b1;
         node_suffix[j] = 1'b0;
         node_prefix[j] = 6'd0;
