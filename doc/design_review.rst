@@ -126,7 +126,7 @@ not built.
    * - X1
      - Persistent Rice adaptation with ``StatCoeff[2]`` at 16 starts a sub-block at k = 4, and a first level of 60 raises k to 5. An update capped at 4, as in version 1, reads the next code with the wrong k and the slice loses sync.
      - high
-     - The sub-block starts at ``StatCoeff[sbType] / 4`` and raises k without a cap when ``persistent_rice_adaptation_enabled_flag`` is 1, as in H.265 9.3.3.11. Not built: the flag is rejected.
+     - The sub-block starts at ``StatCoeff[sbType] / 4`` and raises k without a cap when ``persistent_rice_adaptation_enabled_flag`` is 1, as in H.265 9.3.3.11. Built.
      - ``test_eng_model`` (the ``rice_`` streams, whose counters reach 21 or more, with wavefronts and dependent slice segments in some, so that a sub-block starts at k = 4 with a first value of at least 48 and a later one starts at k = 5, as the model's summary shows) and ``test_ctu_random`` (the ``rrice_`` replays).
    * - X2
      - A 4:4:4 CU of 64x64 split down to 4x4 transform blocks codes ``cbf_cb`` at transform depth 4 with ctxInc 4, which a four-entry cbf group does not have, so it reads a neighbouring element's context.
