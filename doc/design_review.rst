@@ -109,10 +109,11 @@ Range extensions
 
 The plan for the range extensions was reviewed in the same way before that
 work started. The table keeps its findings. The block decodes 4:2:2 and
-4:4:4 streams up to 12 bits so far, and rejects a parameter set that turns
-on any tool of the SPS or PPS range extension with ``HDR_UNSUP``, so the
-fixes of X1, X3 and X5 and the range-extension part of X4 are planned but
-not built.
+4:4:4 streams up to 12 bits so far, with the transform-skip tools and
+persistent Rice adaptation, and rejects a parameter set that turns on any
+other tool of the SPS or PPS range extension with ``HDR_UNSUP``. The fixes
+of X1 and of the persistent-adaptation part of X4 are built, and those of
+X3, X5 and the extended-precision part of X4 are planned but not built.
 
 .. list-table::
    :header-rows: 1
@@ -127,7 +128,7 @@ not built.
      - Persistent Rice adaptation with ``StatCoeff[2]`` at 16 starts a sub-block at k = 4, and a first level of 60 raises k to 5. An update capped at 4, as in version 1, reads the next code with the wrong k and the slice loses sync.
      - high
      - The sub-block starts at ``StatCoeff[sbType] / 4`` and raises k without a cap when ``persistent_rice_adaptation_enabled_flag`` is 1, as in H.265 9.3.3.11. Built.
-     - ``test_eng_model`` (the ``rice_`` streams, whose counters reach 21 or more, with wavefronts and dependent slice segments in some, so that a sub-block starts at k = 4 with a first value of at least 48 and a later one starts at k = 5, as the model's summary shows) and ``test_ctu_random`` (the ``rrice_`` replays).
+     - ``test_eng_model`` (the ``rice_`` streams, whose counters reach 21 or more, with wavefronts and dependent slice segments in some, so that a sub-block starts at k = 4 with a first value of at least 48 and a later one starts at k = 5, as the model's summary shows) ``test_ctu_random`` (the ``rrice_`` replays), the persistent Rice parts of ``test_res`` (every ``sbType`` counter at 56 and cRiceParam 14), and the top-level ``rice_tools``, ``rice_sync``, ``random_rice`` and ``random_rice_inter``.
    * - X2
      - A 4:4:4 CU of 64x64 split down to 4x4 transform blocks codes ``cbf_cb`` at transform depth 4 with ctxInc 4, which a four-entry cbf group does not have, so it reads a neighbouring element's context.
      - high
