@@ -42,6 +42,11 @@ run_row() {
       echo "$id	stopped	$file:$line $operator, $test was stopped from outside before it decided"
       return
     fi
+    # A crash of the simulator decided nothing either
+    if "$root/tools/sim_crashed.sh" "$copy/test.log"; then
+      echo "$id	crashed	$file:$line $operator, the simulator failed while running $test"
+      return
+    fi
     echo "$id	killed	$file:$line $operator, by $test"
     return
   fi
@@ -237,7 +242,7 @@ while IFS=$'\t' read -r id status detail; do
     unproved) unproved=$((unproved + 1)) ;;
     gone) gone=$((gone + 1)) ;;
     unbuilt) broken=$((broken + 1)) ;;
-    stopped) missing=$((missing + 1)) ;;
+    stopped | crashed) missing=$((missing + 1)) ;;
     *) echo "mutants: $id gave an unknown result: $status $detail"; missing=$((missing + 1)) ;;
   esac
   echo "mutants: $id	$status	$detail$note"
