@@ -175,11 +175,7 @@ module tb_res #(
     end
   endtask
 
-  // Finish once, because a failed end check calls back into this task after 20 failures
-  bit finishing;
   task automatic finish_run();
-    if (finishing) return;
-    finishing = 1;
     if (final_has_stat && stat_synced) check_stat(final_stat, "after the last block");
     if (persist_blocks != 0 && !exact_error_bin &&
         (stat_writes_up == 0 || stat_writes_down == 0 || (stat_checks == 0 && !job_persist)))
@@ -312,6 +308,7 @@ module tb_res #(
     forever begin
       @(posedge clk);
       #1;
+      if (stop_requested) finish_run();
       cycles++;
       idle_cycles++;
       if (idle_cycles > MAX_IDLE) begin

@@ -118,6 +118,7 @@ module tb_res_abort #(
     forever begin
       @(posedge clk);
       #1;
+      if (stop_requested) finish_run();
 
       // Drive the early signals of this cycle
       abort = 1'b0;

@@ -159,10 +159,13 @@
   int passed;
   int failed;
 
+  // Stop at the next cycle after 20 failures. Finishing inside the failing
+  // check crashed the simulator when that check was itself an end check.
+  bit stop_requested;
   task automatic fail(input string msg);
     failed++;
     $display("FAIL: %s%s", msg, fail_context());
-    if (failed > 20) finish_run();
+    if (failed > 20) stop_requested = 1;
   endtask
 
   // Read the bin trace with the error and sub-block marks
