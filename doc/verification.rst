@@ -1198,6 +1198,10 @@ plusargs.
      - ``RES_TS_RUNS``
    * - ``test_res_start``
      - ``RES_START_RUNS``
+   * - ``test_res_rice``
+     - ``RES_RICE_RUNS``
+   * - ``test_res_rice_model``
+     - ``RES_RICE_MODEL_RUNS``
    * - ``test_res_model``
      - ``RES_MODEL_RUNS``, ``RES_FORMAT_RUNS``, the model streams again
        with ``RES_B2B_MODEL_PCT``, and ``RES_X265``
