@@ -121,7 +121,7 @@ is the quick way to the small build's slack estimate
 Results
 =======
 
-Every figure below holds for the RTL of revision ``9cf6c2d``, which later
+Every figure below holds for the RTL of revision ``28d50a1``, which later
 revisions have not changed, unless its row names another revision. The
 synthesis figures were measured on it, and each layout row names the
 revision of its run, at which the unit's RTL was the same. Slack is in ps
@@ -143,23 +143,27 @@ Full design
      - slack at 450 MHz
    * - ``make synth``
      - ``nel_top_large``
-     - 502,532
-     - 116,950.9
-     - 3
-     - 36
+     - 503,676
+     - 117,265.3
+     - 2
+     - 35
    * - ``make gate_netlist``
      - ``nel_top_small``
-     - 189,019
-     - 71,001.6
-     - 11
-     - 44
+     - 189,317
+     - 71,115.3
+     - 33
+     - 66
 
 Both builds meet 450 MHz with more than the 33 ps asked. The latest path
-of the large build runs from the residual unit's sub-block position
-register (``u_res.u_sig.cur_y_reg``) through the candidate's context index
-to ``s2_state_reg``, a path of S1. The latest path of the small build runs
-in the engine's descriptor reader (``u_desc.for_next_reg`` to
-``u_desc.range_end_reg``).
+of the large build runs in the residual unit's bypass decoder, from its
+prefix count (``u_res.u_byp.prefix_reg``) to the suffix lengths that it
+prepares for the next cycle (``u_res.u_byp.u_suffix.length_at``), which
+persistent Rice adaptation widened to Rice parameters 0 to 14. The latest
+path of the small build runs from the coding tree's walk position
+(``u_ctu.u_walk.y_reg``) through the candidate's context index to
+``s2_state_reg``, a path of S1. On ``9cf6c2d``, the revision before
+persistent Rice adaptation, the large build kept 3 ps beyond the margin and
+the small one 11 ps.
 
 The first run of ``make synth`` with the transform-skip tools, on
 ``b075523``, missed the 33 ps asked by 23 ps. Its latest path ran in the
@@ -270,7 +274,8 @@ deepest, not how much they keep. ``make synth`` times its written netlist
 again for them.
 
 The last ``make synth_paths`` row was measured on the RTL of revision
-``9cf6c2d``, and the rows before it on ``669e0d3``, on which the decided
+``28d50a1``, and the rows before it on ``9cf6c2d``, the revision before
+persistent Rice adaptation, on ``669e0d3``, on which the decided
 bin still drove storage that the next candidates do not read, and on
 ``0fd6663``, the revision before the transform-skip tools.
 
@@ -308,6 +313,14 @@ bin still drove storage that the next candidates do not read, and on
      - 519,411
      - 118,291.0
      - 1
+   * - ``make synth_paths``
+     - ``28d50a1``
+     - S2 registers of the large build (88) and the decided-bin group
+       (16,620 bits)
+     - 100 and 100
+     - 526,279
+     - 118,912.9
+     - 36
    * - ``make synth_paths PATHS_MARGIN=400``, S2 registers alone
      - ``18d1599``
      - S2 registers of the large build (88)
@@ -315,6 +328,13 @@ bin still drove storage that the next candidates do not read, and on
      - 503,911
      - 116,079.6
      - 55
+
+On ``28d50a1`` the run meets the clock with 36 ps beyond both margins. Its
+latest path runs from the coding tree's transform size register
+(``u_ctu.u_tt.t_log2_reg``) through the candidate's context index to
+``s2_state_reg``, and the next two, 38.2 and 38.8 ps beyond, start in the
+residual unit's ``k_reg`` and ``scan_reg``. The bypass decoder's wider
+tables are not on the S2 paths, because it prepares them a cycle ahead.
 
 The runs of ``make synth_paths`` on ``0fd6663`` and ``9cf6c2d`` meet the
 clock beyond both margins, so every path into the S2 registers, and every
@@ -331,8 +351,8 @@ set one cycle after ``transform_skip_flag``, so it adds no logic after the
 position decode on that path. The third row comes from release 1.0, when ``make
 synth_paths`` asked for the S2 margin alone, and was not repeated.
 
-The decided-bin group holds 226 registers and 16,586 bits for the four
-engines on ``9cf6c2d``, 20 bits more than on ``0fd6663``, where it held
+The decided-bin group holds 228 registers and 16,620 bits for the four
+engines on ``28d50a1``, and held 226 registers and 16,586 bits on ``9cf6c2d``, 20 bits more than on ``0fd6663``, where it held
 222 registers and about 4,140 bits of each engine, against 221 registers and 5,592 bits on ``669e0d3``. The wide
 record and syntax storage of the coding tree and the residual record banks
 left it (the PU words, the record queue words, the intra modes, the SAO
@@ -669,9 +689,9 @@ fields they do not use.
 Gate level
 ----------
 
-The small build's netlist holds 189,019 cells (44,032 registers, area
-71,001.6) and meets the clock with 11 ps to spare beyond the 33 ps asked.
-``make gate`` ran on ``9cf6c2d``.
+The small build's netlist holds 189,317 cells (44,161 registers, area
+71,115.3) and meets the clock with 33 ps to spare beyond the 33 ps asked.
+``make gate`` ran on ``28d50a1``.
 
 .. list-table::
    :header-rows: 1
