@@ -333,8 +333,7 @@ On ``28d50a1`` the run meets the clock with 36 ps beyond both margins. Its
 latest path runs from the coding tree's transform size register
 (``u_ctu.u_tt.t_log2_reg``) through the candidate's context index to
 ``s2_state_reg``, and the next two, 38.2 and 38.8 ps beyond, start in the
-residual unit's ``k_reg`` and ``scan_reg``. The bypass decoder's wider
-tables are not on the S2 paths, because it prepares them a cycle ahead.
+residual unit's ``k_reg`` and ``scan_reg``.
 
 The runs of ``make synth_paths`` on ``0fd6663`` and ``9cf6c2d`` meet the
 clock beyond both margins, so every path into the S2 registers, and every
