@@ -462,7 +462,7 @@ ideal clocks and no repair of large fan-outs and says nothing of the margin
 they keep. Layout gives the figures instead. The corner timing of ``make
 pnr`` reports the three worst setup paths from the decoder's range, offset
 and multiple registers and the byte feed's offset register at the WC corner
-of the routed unit. On ``9cf6c2d`` they are:
+of the routed unit. On ``28d50a1`` they are:
 
 .. list-table::
    :header-rows: 1
@@ -472,24 +472,27 @@ of the routed unit. On ``9cf6c2d`` they are:
      - end
      - WC setup slack
    * - ``nel_eng``
-     - ``u_bin.u_feed.off_reg[1]``
-     - ``u_ctu.u_rec.open_reg[3]``
-     - 214.9
+     - ``u_bin.u_ade.mult_ok_reg``
+     - ``u_bin.u_feed.buf_reg[13][5]``
+     - 228.6
    * - ``nel_eng``
-     - ``u_bin.u_feed.off_reg[1]``
-     - ``u_ctu.u_rec.open_reg[0]``
-     - 215.4
+     - ``u_bin.u_ade.mult_ok_reg``
+     - ``u_bin.u_feed.buf_reg[13][7]``
+     - 228.9
    * - ``nel_eng``
-     - ``u_bin.u_feed.off_reg[1]``
-     - ``u_res.u_byp.u_suffix.length_at[3][1]``
-     - 221.5
+     - ``u_bin.u_ade.mult_ok_reg``
+     - ``u_bin.u_feed.buf_reg[13][6]``
+     - 229.1
    * - ``nel_bin``
      - ``u_feed.off_reg[2]``
      - ``s2_byp_bits[0]`` (port)
-     - 193.8
+     - 268.4
 
-On ``0fd6663`` the three of the routed engine were 191.8, 198.7 and 200.6
-ps, all into the coding tree's record queue.
+The three of the routed engine now end in the byte feed's window, and every
+path from the decoder into the coding tree or the residual unit keeps more.
+On ``9cf6c2d`` the three were 214.9, 215.4 and 221.5 ps, into the coding
+tree's record queue and a bypass suffix length of the residual unit, and on
+``0fd6663`` 191.8, 198.7 and 200.6 ps, all into the record queue.
 
 With 400 ps asked of the S2 registers at release 1.0, the latest paths of
 the large build all ended in the S2 state register, and their slack at the
@@ -530,13 +533,21 @@ Layout units
 ------------
 
 Each row comes from ``make pnr_UNIT``, the target that ``make pnr`` runs for
-each unit, and every unit passes. The five units whose RTL changed for the
-transform-skip tools (``nel_bin``, ``nel_res``, ``nel_ctu``, ``nel_hdr`` and
-``nel_eng``) were laid out again, at ``9cf6c2d`` or, for ``nel_bin``, at
-``b075523``, whose RTL of that unit is the same. The other units keep the
-rows of the revisions named, and their RTL has not changed since, except
-``rtl/include/nel_defs.vh``, whose new context names and picture record
-fields they do not use.
+each unit, and every unit passes. The four units whose RTL changed for
+persistent Rice adaptation (``nel_bin``, ``nel_res``, ``nel_hdr`` and
+``nel_eng``) were laid out again at ``efaa6b6``, whose RTL is that of
+``28d50a1``. The other units keep the rows of the revisions named, and
+their RTL has not changed since, except ``rtl/include/nel_defs.vh``, whose
+new context names, picture record fields and counter width they do not
+use.
+
+The layout repairs hold to 10 ps after the clock tree and after global
+routing (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) since ``efaa6b6``.
+With the flow's default of 0, ``nel_hdr`` failed twice on the RTL of
+``28d50a1`` with -0.6 ps of BC hold slack after detailed routing, the
+second time with the margin raised only in the repair after the clock
+tree, which found nothing to repair. The rows of earlier revisions were
+laid out with the margin at 0.
 
 .. list-table::
    :header-rows: 1
@@ -581,14 +592,14 @@ fields they do not use.
      - equivalent, x as don't-care
      - passed
    * - ``nel_bin``
-     - ``b075523``
-     - 19,750
+     - ``efaa6b6``
+     - 19,369
      - 0
-     - 2,694.6
-     - 180.4
-     - 54.4
-     - 724.3
-     - 13.7
+     - 2,745.2
+     - 228.5
+     - 54.2
+     - 724.9
+     - 13.5
      - 0
      - 0
      - equivalent, x as don't-care
@@ -620,14 +631,14 @@ fields they do not use.
      - equivalent, x as don't-care
      - passed
    * - ``nel_res``
-     - ``9cf6c2d``
-     - 19,150
+     - ``efaa6b6``
+     - 20,121
      - 0
-     - 2,158.6
-     - 213.5
-     - 53.5
-     - 552.8
-     - 13.8
+     - 2,256.2
+     - 181.2
+     - 51.1
+     - 538.6
+     - 11.8
      - 0
      - 0
      - equivalent, x as don't-care
@@ -646,14 +657,14 @@ fields they do not use.
      - equivalent, x as don't-care
      - passed
    * - ``nel_hdr``
-     - ``9cf6c2d``
-     - 60,852
+     - ``efaa6b6``
+     - 58,072
      - 33
-     - 51,616.9
-     - 197.4
-     - 52.5
-     - 573.7
-     - 13.8
+     - 51,370.1
+     - 205.7
+     - 51.8
+     - 552.8
+     - 11.7
      - 0
      - 0
      - equivalent, x as don't-care
@@ -672,14 +683,14 @@ fields they do not use.
      - equivalent, x free
      - passed
    * - ``nel_eng``
-     - ``9cf6c2d``
-     - 94,525
+     - ``efaa6b6``
+     - 97,063
      - 2
-     - 12,391.4
-     - 166.3
-     - 47.6
-     - 663.8
-     - 10.8
+     - 12,626.4
+     - 84.9
+     - 48.0
+     - 595.9
+     - 9.7
      - 0
      - 0
      - equivalent, x as don't-care
