@@ -186,6 +186,7 @@ static int sig_ctx(const block_t *b, int xs, int ys, int xc, int yc, int prev_cs
 
 /* coeff_abs_level_remaining, 9.3.3.11; returns 1 when the code was cut at the prefix limit */
 static int code_escaped;
+static int code_ones;
 
 static int put_remaining(int value, int rice, int cut)
 {
@@ -198,6 +199,7 @@ static int put_remaining(int value, int rice, int cut)
             put_byp(rnd() & 1);
         return 1;
     }
+    int ones;
     if (value < cmax) {
         int q = value >> rice;
         for (int i = 0; i < q; i++)
@@ -205,19 +207,23 @@ static int put_remaining(int value, int rice, int cut)
         put_byp(0);
         for (int i = rice - 1; i >= 0; i--)
             put_byp((value >> i) & 1);
+        ones = q;
     } else {
         int v = value - cmax, k = rice + 1;
         for (int i = 0; i < 4; i++)
             put_byp(1);
+        ones = 4;
         while (v >= (1 << k)) {
             put_byp(1);
             v -= 1 << k;
             k++;
+            ones++;
         }
         put_byp(0);
         while (k--)
             put_byp((v >> k) & 1);
     }
+    code_ones = ones;
     return 0;
 }
 
@@ -414,6 +420,7 @@ static void encode(block_t *b)
         int num_sig = 0, last_abs = 0, last_rice = 0, invoked = 0, range_bad = 0;
         int sb_type = 2 * (cidx == 0) + (b->ts_flag || b->bypass);
         long remaining_from = bins;
+        int sb_rice = persist ? stat_coeff[sb_type] / 4 : 0;
         code_escaped = 0;
         for (int n = 15; n >= 0; n--) {
             if (!sig[n])
@@ -446,6 +453,11 @@ static void encode(block_t *b)
                     fprintf(trace_file, "E\n");
                     return;
                 }
+                /* Mark the code with its prefix ones, its Rice parameter and the next one */
+                int next_rice = rice + (absl[n] > 3 * (1 << rice) ? 1 : 0);
+                if (next_rice > (persist ? 14 : 4))
+                    next_rice = persist ? 14 : 4;
+                fprintf(trace_file, "# code %d %d %d\n", code_ones, rice, next_rice);
                 range_bad |= absl[n] > 32768 || (absl[n] == 32768 && !neg[n]);
                 /* Update the counter from the first code, 9.3.3.11 */
                 if (persist && !invoked) {
@@ -493,9 +505,10 @@ static void encode(block_t *b)
                 rec_words[1 + k / 4] |= (uint64_t)(uint16_t)vals[k] << (16 * (k % 4));
             for (int w = 0; w <= words; w++)
                 fprintf(rec_file, "%016llx\n", (unsigned long long)rec_words[w]);
-            /* Mark the sub-block's last bin with its record length, escape flag and
-               remaining-level bins */
-            fprintf(trace_file, "# sb %d %d %ld\n", words + 1, code_escaped, bins - remaining_from);
+            /* Mark the sub-block's last bin with its record length, escape flag, remaining-level
+               bins and starting Rice parameter */
+            fprintf(trace_file, "# sb %d %d %ld %d\n", words + 1, code_escaped, bins - remaining_from,
+                    sb_rice);
         }
     }
     fprintf(trace_file, "E\n");
@@ -803,6 +816,7 @@ int main(int argc, char **argv)
     }
     build_scans();
     fprintf(rec_file, "# job 0\n# ctu\n");
+    fprintf(trace_file, "# codes\n");
     static block_t blk;
     int blocks = 0, errs = 0;
 

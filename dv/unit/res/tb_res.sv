@@ -91,6 +91,23 @@ module tb_res #(
   int stat_checks;
   int persist_blocks;
 
+  // Waits with reason RECORD, checked from the generator's code marks. After the last bin of a
+  // sub-block the unit waits only once a prefix of the block has reached the overflow length of
+  // its Rice parameter, or when a prefix of the sub-block came within three ones of it, and with
+  // TAIL_OVERLAP at 0 after the last bin of every block. A DC sub-block without coefficients
+  // closes with the Rice parameter that the last code left, counted as a prefix of no ones. Any
+  // other wait is for a free bank and needs the record writer busy when the wait was taken.
+  localparam int CLOSE_MARGIN = 3;
+  int sb_at_pos[int];
+  int cur_block;
+  int ret_block;
+  bit take_busy;
+  int wait_blocks;
+  int wait_overflow_blocks;
+  int wait_close_allowed;
+  int wait_near_allowed;
+  int wait_bank_allowed;
+
   task automatic check_stat(input logic [4*`NEL_STAT_W-1:0] want, input string when);
     stat_checks++;
     if (stat_coeff !== want) begin
@@ -133,6 +150,7 @@ module tb_res #(
       tpos++;
     end
     b = x_block[tpos];
+    cur_block = b;
     rice_persist = block_persist[b];
     persist_blocks += block_persist[b];
     if (block_has_stat[b]) begin
@@ -197,10 +215,50 @@ module tb_res #(
       if (b2b_starts == 0) fail("no handoff in a tb_done cycle");
     end
     if (start_hold_pct != 0) report_start_holds();
+    if (code_marks) begin
+      $display(
+          "waits: %0d blocks checked for RECORD waits (%0d with an overflow-length prefix), waits allowed after a last bin %0d from such a prefix and %0d within %0d ones of it, bank waits %0d",
+          wait_blocks, wait_overflow_blocks, wait_close_allowed, wait_near_allowed, CLOSE_MARGIN,
+          wait_bank_allowed);
+      if (wait_blocks == 0 && failed == 0) fail("no block checked for RECORD waits");
+    end
     if (perf) report_perf();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("test_res failed");
     $finish;
+  endtask
+
+  // Allow a wait after the last bin of a sub-block only from an overflow-length prefix on, and a
+  // wait elsewhere only while the record writer was busy
+  task automatic check_record_wait();
+    int k;
+    bit at_end;
+    at_end = (tpos < t_kind.size()) && (t_kind[tpos] == K_E);
+    if (sb_at_pos.exists(tpos) || at_end) begin
+      k = sb_at_pos.exists(tpos) ? sb_at_pos[tpos] : -1;
+      if ((k >= 0) ? sb_overflow[k] : block_overflow[cur_block]) begin
+        wait_close_allowed++;
+      end else if ((k >= 0) ? (sb_margin[k] <= CLOSE_MARGIN) :
+          (overflow_ones(block_end_rice[cur_block]) <= CLOSE_MARGIN)) begin
+        wait_near_allowed++;
+      end else if (at_end && TAIL_OVERLAP == 0) begin
+        wait_close_allowed++;
+      end else begin
+        fail($sformatf(
+             "block %0d waits with reason RECORD after the last bin of %s, with no prefix at the overflow length (smallest margin %0d)",
+             cur_block,
+             (k >= 0) ? $sformatf("its coded sub-block %0d", k - block_first_sb[cur_block]) :
+                 "the block",
+             (k >= 0) ? sb_margin[k] : 99
+             ));
+        finish_run();
+      end
+    end else if (take_busy) begin
+      wait_bank_allowed++;
+    end else begin
+      fail($sformatf("block %0d waits with reason RECORD with the record writer idle", cur_block));
+      finish_run();
+    end
   endtask
 
   // Report the held handoffs by block kind, and fail a kind that the run holds too rarely
@@ -271,6 +329,7 @@ module tb_res #(
     read_trace(trace_path);
     read_records(rec_path);
     lower_from_tu_records();
+    foreach (sb_pos[k]) sb_at_pos[sb_pos[k]] = k;
     $display("res: %0d trace entries, %0d record words from %s", t_kind.size(), exp_words.size(),
              trace_path);
 
@@ -304,6 +363,14 @@ module tb_res #(
     stat_check_pending = 0;
     stat_checks = 0;
     persist_blocks = 0;
+    cur_block = 0;
+    ret_block = 0;
+    take_busy = 0;
+    wait_blocks = 0;
+    wait_overflow_blocks = 0;
+    wait_close_allowed = 0;
+    wait_near_allowed = 0;
+    wait_bank_allowed = 0;
 
     forever begin
       @(posedge clk);
@@ -379,6 +446,7 @@ module tb_res #(
             )])) begin
           ret_pending = 1;
           ret_pos = tpos;
+          ret_block = cur_block;
           b2b_starts++;
           choice_pos  = p;
           inject_next = 0;
@@ -491,6 +559,11 @@ module tb_res #(
       end
       if (s2_fire) prev_reg = (hold_op == `NEL_OP_REG);
 
+      // Check a wait with reason RECORD in a block without an error
+      if (code_marks && active && expect_err == 0 && hold_op == `NEL_OP_NONE &&
+          hold_n == {1'b0, `NEL_STALL_RECORD})
+        check_record_wait();
+
       // Check the late independence of the candidates
       if (active && cand_early !== {c0_op, c0_ctx, c0_n, c1_op, c1_ctx, c1_n}) begin
         fail("candidate changed with a late input");
@@ -568,6 +641,10 @@ module tb_res #(
           tpos++;
           active = 0;
         end
+        if (code_marks && (ret_pending || expect_err == 0)) begin
+          wait_blocks++;
+          wait_overflow_blocks += block_overflow[ret_pending ? ret_block : cur_block];
+        end
         blocks++;
         if (blocks % 100 == 0) $display("res: %0d blocks, %0d checks passed", blocks, passed);
         hold_op = `NEL_OP_NONE;
@@ -598,6 +675,7 @@ module tb_res #(
           idle_cycles = 0;
         end
         take_candidate(sel);
+        take_busy = rec_busy;
       end
     end
   end

@@ -142,6 +142,30 @@
   int sb_remaining[$];
   int sb_rec_start[$];
 
+  // Remaining-level codes from the generator's code marks: the smallest margin of a prefix
+  // below the overflow length of its Rice parameter in each coded sub-block, counting the
+  // sub-block's starting Rice parameter with no prefix, whether a prefix of the block has
+  // reached that length by the end of each sub-block and of the block, and the Rice parameter
+  // that the block's last coded sub-block leaves
+  bit code_marks;
+  int sb_margin[$];
+  bit sb_overflow[$];
+  bit block_overflow[$];
+  int block_end_rice[$];
+  int margin_pending;
+  bit overflow_pending;
+  int codes_pending;
+  int rice_pending;
+
+  // Overflow length of a Rice parameter: the shortest prefix whose largest level lies outside
+  // 16 bits, capped at 13
+  function automatic int overflow_ones(input int rice);
+    if (rice <= 4) return 13;
+    if (rice <= 12) return 17 - rice;
+    if (rice == 13) return 3;
+    return 1;
+  endfunction
+
   // Coefficient record words in coding order, and the first word of each record
   longint unsigned exp_words[$];
   int rec_start[$];
@@ -192,6 +216,11 @@
     string line;
     stat_pending = 0;
     job_persist  = $test$plusargs("rice_persist");
+    code_marks = 0;
+    margin_pending = 99;
+    overflow_pending = 0;
+    codes_pending = 0;
+    rice_pending = 0;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("FAIL: cannot open trace %s", path);
@@ -241,6 +270,11 @@
           block_stat_follows.push_back(stat_pending && stat_pending_follows);
           block_stat.push_back(stat_pending ? stat_pending_value : '0);
           stat_pending = 0;
+          block_overflow.push_back(0);
+          block_end_rice.push_back(0);
+          margin_pending = 99;
+          overflow_pending = 0;
+          codes_pending = 0;
         end
         "R": begin
           n = $sscanf(line, "R %d %d", a, b);
@@ -253,7 +287,8 @@
         "E": kind = K_E;
         "#": begin
           c = -1;
-          n = $sscanf(line, "# sb %d %d %d", a, b, c);
+          d = 0;
+          n = $sscanf(line, "# sb %d %d %d %d", a, b, c, d);
           if (n >= 2) begin
             if (block_sb_count.size() == 0) begin
               $display("FAIL: sub-block mark before the first block of %s", path);
@@ -264,6 +299,24 @@
             sb_escape.push_back(b != 0);
             sb_remaining.push_back(c);
             block_sb_count[block_sb_count.size()-1]++;
+            overflow_pending = overflow_pending || (margin_pending <= 0);
+            if (overflow_ones(d) < margin_pending) margin_pending = overflow_ones(d);
+            sb_margin.push_back(margin_pending);
+            sb_overflow.push_back(overflow_pending);
+            block_overflow[block_overflow.size()-1] = overflow_pending;
+            block_end_rice[block_end_rice.size()-1] = (codes_pending != 0) ? rice_pending : d;
+            margin_pending = 99;
+            codes_pending = 0;
+            continue;
+          end
+          if (line.substr(0, 6) == "# codes") begin
+            code_marks = 1;
+            continue;
+          end
+          if ($sscanf(line, "# code %d %d %d", a, b, c) == 3) begin
+            if (overflow_ones(b) - a < margin_pending) margin_pending = overflow_ones(b) - a;
+            codes_pending++;
+            rice_pending = c;
             continue;
           end
           // A model stream of one slice per picture starts its counters at 0 in every job

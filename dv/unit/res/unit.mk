@@ -93,6 +93,9 @@ $(RES_BUILD)/res_gen: $(RES_UNIT_DIR)/res_gen.c
 # exactly one part, and test_res runs every part in the order below.
 RES_PARTS := gen gen_abort ts start rice rice_model model b2b
 
+# Show the RECORD wait check of a generated run, and fail a run in which it checked no block
+res_waits = grep '^waits: [1-9][0-9]* blocks checked' $(1) || { echo "test_res: $(1) checked no block for RECORD waits"; exit 1; }
+
 # Close a part: count its runs for test_res
 res_part_done = echo "test_res_$(1): $$runs runs"; echo $$runs >$(1).runs; echo "$$runs passed, 0 failed"
 
@@ -114,7 +117,7 @@ test_res_gen: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
 	  ../res_gen $$seed $$count gen$$seed.trace gen$$seed.hex; \
 	  $(call sim_run,tb_res,../files.f,+trace=gen$$seed.trace +records=gen$$seed.hex +fire_pct=$$fire +afull_pct=$$afull,$$seed) \
 	    >gen$$seed.log 2>&1 || { tail -20 gen$$seed.log; exit 1; }; \
-	  tail -1 gen$$seed.log; runs=$$((runs + 1)); \
+	  $(call res_waits,gen$$seed.log); tail -1 gen$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	$(call res_part_done,gen)
 
@@ -130,7 +133,7 @@ test_res_gen_abort: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
 	  ../res_gen $$seed $$count gen$$seed.trace gen$$seed.hex; \
 	  $(call sim_run,tb_res,../files.f,+trace=gen$$seed.trace +records=gen$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +abort_pct=$$pct,$$seed) \
 	    >gen$$seed.log 2>&1 || { tail -20 gen$$seed.log; exit 1; }; \
-	  grep '^res:' gen$$seed.log | tail -1; tail -1 gen$$seed.log; runs=$$((runs + 1)); \
+	  grep '^res:' gen$$seed.log | tail -1; $(call res_waits,gen$$seed.log); tail -1 gen$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	$(call res_part_done,gen_abort)
 
@@ -147,7 +150,7 @@ test_res_ts: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
 	  ../res_gen $$seed $$count ts$$seed.trace ts$$seed.hex tstools; \
 	  $(call sim_run,tb_res,../files.f,+trace=ts$$seed.trace +records=ts$$seed.hex +fire_pct=$$fire +afull_pct=$$afull $$extra,$$seed) \
 	    >ts$$seed.log 2>&1 || { tail -20 ts$$seed.log; exit 1; }; \
-	  grep '^res:' ts$$seed.log | tail -2; tail -1 ts$$seed.log; runs=$$((runs + 1)); \
+	  grep '^res:' ts$$seed.log | tail -2; $(call res_waits,ts$$seed.log); tail -1 ts$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	$(call res_part_done,ts)
 
@@ -164,7 +167,7 @@ test_res_start: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
 	  ../res_gen $$seed $$count start$$seed.trace start$$seed.hex $$mode; \
 	  $(call sim_run,tb_res,../files.f,+trace=start$$seed.trace +records=start$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +start_hold_pct=$$hold $$extra,$$seed) \
 	    >start$$seed.log 2>&1 || { tail -20 start$$seed.log; exit 1; }; \
-	  grep '^res: \(held\|handoffs\|[0-9]* blocks aborted\)' start$$seed.log; tail -1 start$$seed.log; runs=$$((runs + 1)); \
+	  grep '^res: \(held\|handoffs\|[0-9]* blocks aborted\)' start$$seed.log; $(call res_waits,start$$seed.log); tail -1 start$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	$(call res_part_done,start)
 
@@ -183,7 +186,7 @@ test_res_rice: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
 	  grep -q "$(RES_RICE_REACHED)" rice$$seed.gen || { echo "test_res: seed $$seed does not reach cRiceParam 14 and StatCoeff 56 at every sbType"; exit 1; }; \
 	  $(call sim_run,tb_res,../files.f,+trace=rice$$seed.trace +records=rice$$seed.hex +fire_pct=$$fire +afull_pct=$$afull $$extra,$$seed) \
 	    >rice$$seed.log 2>&1 || { tail -20 rice$$seed.log; exit 1; }; \
-	  grep '^res: \(held\|handoffs\|[0-9]* blocks aborted\|[0-9]* blocks under\)' rice$$seed.log; tail -1 rice$$seed.log; runs=$$((runs + 1)); \
+	  grep '^res: \(held\|handoffs\|[0-9]* blocks aborted\|[0-9]* blocks under\)' rice$$seed.log; $(call res_waits,rice$$seed.log); tail -1 rice$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	$(call res_part_done,rice)
 
@@ -269,7 +272,7 @@ test_res_b2b: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
 	  ../res_gen $$seed $$count b2b$$seed.trace b2b$$seed.hex; \
 	  $(call sim_run,tb_res,../files.f,+trace=b2b$$seed.trace +records=b2b$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +b2b_pct=$$b2b +field_noise,$$seed) \
 	    >b2b$$seed.log 2>&1 || { tail -20 b2b$$seed.log; exit 1; }; \
-	  grep '^res: handoffs' b2b$$seed.log; tail -1 b2b$$seed.log; runs=$$((runs + 1)); \
+	  grep '^res: handoffs' b2b$$seed.log; $(call res_waits,b2b$$seed.log); tail -1 b2b$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	for run in $(RES_B2B_ABORT_RUNS); do \
 	  set -- $$(echo "$$run" | tr ':' ' '); seed=$$1; count=$$2; fire=$$3; afull=$$4; b2b=$$5; pct=$$6; \
@@ -277,7 +280,7 @@ test_res_b2b: $(RES_BUILD)/files.f $(RES_BUILD)/res_gen
 	  ../res_gen $$seed $$count b2b$$seed.trace b2b$$seed.hex; \
 	  $(call sim_run,tb_res,../files.f,+trace=b2b$$seed.trace +records=b2b$$seed.hex +fire_pct=$$fire +afull_pct=$$afull +b2b_pct=$$b2b +field_noise +abort_pct=$$pct,$$seed) \
 	    >b2b$$seed.log 2>&1 || { tail -20 b2b$$seed.log; exit 1; }; \
-	  grep '^res:' b2b$$seed.log | tail -2; tail -1 b2b$$seed.log; runs=$$((runs + 1)); \
+	  grep '^res:' b2b$$seed.log | tail -2; $(call res_waits,b2b$$seed.log); tail -1 b2b$$seed.log; runs=$$((runs + 1)); \
 	done; \
 	$(call res_part_done,b2b)
 
