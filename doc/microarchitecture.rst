@@ -851,7 +851,11 @@ outside 16 bits, so after
 its last bin ``nel_res`` presents ``NONE`` with reason ``RECORD`` until every
 record is written, as in the ``TAIL`` phase below. From that prefix on, every
 later sub-block of the block also waits in the ``HOLD`` phase after its last
-bin until the writer has checked its bank. A ``LEVEL_RANGE`` error is
+bin until the writer has checked its bank. The wait is decided before the
+bins of the sub-block's last cycle arrive, so a sub-block also waits when the
+code in progress at the start of that cycle is within three prefix ones of
+the overflow length, which at Rice parameters 13 and 14 is always the case.
+Such a wait does not extend to later sub-blocks. A ``LEVEL_RANGE`` error is
 therefore raised after the last bin of its sub-block, with no bin of the
 next sub-block decoded, and always while the block still owns S1.
 
@@ -1209,6 +1213,16 @@ an abort starts only from idle after the records of the previous block have
 been written, and it neither takes nor makes a back-to-back handoff, because
 the test does not model which records of the previous block an abort just
 after such a handoff keeps.
+
+The generator marks every ``coeff_abs_level_remaining`` code with its prefix
+ones and Rice parameter. In generated blocks without an error the test
+allows a ``NONE`` with reason ``RECORD`` after the last bin of a sub-block
+only from a prefix of the block at the overflow length on, or when a prefix
+of that sub-block came within three ones of it (the sub-block's starting Rice
+parameter counts as a prefix of no ones). Any other such ``NONE`` must have
+been taken while ``res_rec_busy`` was high. Each generated run reports the
+blocks checked and the waits allowed, and the first other wait fails the run
+with its block number.
 
 Four more generated runs hold the handoff in ``P_START``, as the engine
 does when S2 stalls. On 30 to 70 percent of the blocks the ``HANDOFF``
