@@ -220,7 +220,7 @@ module tb_res #(
           "waits: %0d blocks checked for RECORD waits (%0d with an overflow-length prefix), waits allowed after a last bin %0d from such a prefix and %0d within %0d ones of it, bank waits %0d",
           wait_blocks, wait_overflow_blocks, wait_close_allowed, wait_near_allowed, CLOSE_MARGIN,
           wait_bank_allowed);
-      if (wait_blocks == 0 && failed == 0) fail("no block checked for RECORD waits");
+      if (wait_blocks == 0 && failed == 0 && blocks > err_blocks) fail("no block checked for RECORD waits");
     end
     if (perf) report_perf();
     $display("%0d passed, %0d failed", passed, failed);
