@@ -982,13 +982,18 @@ lines of the coding tree, intra syntax and SPS parser that changed for
 4:2:2 and 4:4:4. For the transform-skip tools, M39 and M40 were drawn on
 the changed lines of the header path, and M41 to M46 with ``--add 6
 --since af43a6f`` on those of the residual unit, the coding tree and the
-context store. The table holds 46 rows.
+context store. For persistent Rice adaptation, M47 to M54 were drawn with
+``--add 8 --since 876a424`` on the changed lines of the residual unit, the
+context store and the SPS parser (none fell in the SPS parser). The table
+holds 54 rows.
 
 Before the test, the run lints the faulty module in Verilator. A fault that
 does not build counts as not built and fails the run, because a test that
 fails to build kills nothing. A test that make reports as terminated or
 killed by a signal from outside (for example when the run itself is
-stopped) decided nothing either, so it counts as not run and fails the run. A row whose drawn text is no longer found
+stopped) decided nothing either, so it counts as not run and fails the run,
+and so does a test in which the simulator itself failed
+(``tools/sim_crashed.sh``). A row whose drawn text is no longer found
 counts as gone and fails the run too.
 
 A row stays in the table for as long as the logic it was drawn on is in the
@@ -1037,8 +1042,8 @@ Waivers
 -------
 
 ``dv/mutants/waivers.tsv`` may name at most two rows of the table, each
-with the reason it cannot change any output, and it names none in this
-revision. A waived row is applied and run like every other row. If it
+with the reason it cannot change any output, and it names M53 and M54 in
+this revision. A waived row is applied and run like every other row. If it
 survives, it counts as waived and the run prints its reason. If it is
 killed or proved, it counts as such, and the run notes that its waiver is no
 longer needed. The run fails when the file names more than two rows or a
@@ -1132,9 +1137,28 @@ the rows killed, proved equivalent, waived, survived, not proved, gone, not
 built and not run, and the number of rows selected and in the table. The run
 passes only when every selected row is killed, proved or waived.
 
-The whole table of 46 rows was run on ``8a9f97e``, whose RTL is that of
-this revision: 43 rows killed, M17, M32 and M33 proved equivalent, none
-waived, in 21 minutes with ``JOBS=4``. M46 survived a first run of its own,
+The eight rows drawn for persistent Rice adaptation were first run on their
+own. M47, M48, M49 and M51 were killed, and M52 was proved equivalent (its
+extra loop pass writes element 4 of a four-bit vector, which is ignored).
+M51 first crashed the simulator: the residual test failed its counter
+check more than 20 times and finished from inside the failing check, which
+the simulator did not survive. The test now stops at the next cycle, and
+M51 is killed by the counter check. M50 survived at first. It makes the
+bypass decoder treat every code as one that may overflow, which only adds
+waits. The residual unit test now checks, from the generator's marks of
+every code, that a block waits with reason ``RECORD`` after a sub-block only
+when a prefix came near the overflow length of its Rice parameter, and M50
+fails that check. M53 and M54 survived and are waived, each with its reason
+in ``dv/mutants/waivers.tsv``: M53 removes a clear of the first-code flag
+that every sub-block load repeats, and M54 reads the second-code flag of a
+neighbouring node of the pattern walk, which differs from the parent's only
+on paths where no error bin can change. The equivalence check cannot prove
+either on its module alone, because the module's ports allow inputs that the
+residual unit never gives.
+
+The whole table of 46 rows was run on ``8a9f97e``, the revision before
+persistent Rice adaptation: 43 rows killed, M17, M32 and M33 proved
+equivalent, none waived, in 21 minutes with ``JOBS=4``. M46 survived a first run of its own,
 because the residual unit test let S2 fire in every ``tb_valid`` cycle and
 so never entered ``P_START``. Four new ``test_res`` runs hold the handoff
 there on a share of the blocks, and M46 is killed by them.
