@@ -1156,8 +1156,11 @@ on paths where no error bin can change. The equivalence check cannot prove
 either on its module alone, because the module's ports allow inputs that the
 residual unit never gives.
 
-The whole table of 46 rows was run on ``8a9f97e``, the revision before
-persistent Rice adaptation: 43 rows killed, M17, M32 and M33 proved
+The whole table of 54 rows was run by ``make ci`` on ``f50b1bb``, whose
+RTL is that of this revision: 48 rows killed, M17, M32, M33 and M52 proved
+equivalent, M53 and M54 waived, in 1,057 s with the proofs of ``make
+formal`` beside it. The table of 46 rows was run on ``8a9f97e``, the
+revision before persistent Rice adaptation: 43 rows killed, M17, M32 and M33 proved
 equivalent, none waived, in 21 minutes with ``JOBS=4``. M46 survived a first run of its own,
 because the residual unit test let S2 fire in every ``tb_valid`` cycle and
 so never entered ``P_START``. Four new ``test_res`` runs hold the handoff
