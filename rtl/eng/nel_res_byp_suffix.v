@@ -47,10 +47,18 @@ module nel_res_byp_suffix (
   reg [5:0] length_new_keep[0:NEW_PREFIXES-1];
   reg [5:0] length_new_up[0:NEW_PREFIXES-1];
   reg [5:0] length_new_up2[0:NEW_PREFIXES-1];
+  reg [5:0] length_start[0:3];
   reg [5:0] length_at_next[0:3];
   reg [2:0] length_ones;
+
+  // Build the tables apart from the late inputs below. The simulator
+  // evaluates a block again whenever any of its inputs changes, and the late
+  // inputs change several times in a cycle.
   integer k;
   always @(*) begin
+    for (k = 0; k < 4; k = k + 1) begin
+      length_start[k] = suffix_length_of(k[5:0], start_rice);
+    end
     for (k = 0; k < 8; k = k + 1) begin
       length_keep[k] = suffix_length_of(prefix + k[5:0], rice);
       raise_keep[k]  = raise_table_hot(prefix + k[5:0], rice_hot, first_base);
@@ -68,20 +76,25 @@ module nel_res_byp_suffix (
       raise_new[9+k]  = raise_table_hot(k[5:0], rice_up_hot, third_base);
       raise_new[12+k] = raise_table_hot(k[5:0], rice_up2_hot, third_base);
     end
-    for (k = 0; k < 4; k = k + 1) begin
-      length_ones = {1'b0, leaf_prefix} + k[2:0];
+  end
+
+  // Pick the suffix lengths of the next cycle
+  integer m;
+  always @(*) begin
+    for (m = 0; m < 4; m = m + 1) begin
+      length_ones = {1'b0, leaf_prefix} + m[2:0];
       if (advance && leaf_closed) begin
         case (rice_class)
-          RICE_CLASS_UP: length_at_next[k] = length_new_up[length_ones];
-          RICE_CLASS_UP2: length_at_next[k] = length_new_up2[length_ones];
-          default: length_at_next[k] = length_new_keep[length_ones];
+          RICE_CLASS_UP: length_at_next[m] = length_new_up[length_ones];
+          RICE_CLASS_UP2: length_at_next[m] = length_new_up2[length_ones];
+          default: length_at_next[m] = length_new_keep[length_ones];
         endcase
       end else if (advance) begin
-        length_at_next[k] = length_keep[leaf_ones+k[2:0]];
+        length_at_next[m] = length_keep[leaf_ones+m[2:0]];
       end else if (remaining_load) begin
-        length_at_next[k] = suffix_length_of(k[5:0], start_rice);
+        length_at_next[m] = length_start[m];
       end else begin
-        length_at_next[k] = length_keep[k];
+        length_at_next[m] = length_keep[m];
       end
     end
   end
