@@ -125,10 +125,10 @@ Every figure below holds for the RTL of revision ``28d50a1``, unless its row
 names another revision. The one later RTL change, in ``842c461``, builds the
 suffix and raise tables of ``nel_res_byp_suffix`` in an always block apart
 from the block that reads the late inputs, so that Verilator no longer
-evaluates the tables several times a cycle. The equivalence check of the
-mutant run (eqy, as for the equivalent mutant rows) proved the module
-equivalent to that of ``28d50a1``, and synthesis and layout were not run
-again on it. The
+evaluates the tables several times a cycle. The equivalence check that the
+mutant run uses for its equivalent rows (eqy, ``prove_equivalent`` in
+``dv/mutants/run.sh``) proved the module equivalent to that of ``28d50a1``,
+and synthesis and layout were not run again on it. The
 synthesis figures were measured on it, and each layout row names the
 revision of its run, at which the unit's RTL was the same. Slack is in ps
 and area in um2. Cells are standard cells, with fill and tap cells left out
