@@ -1293,7 +1293,19 @@ previous script on the same load, with the same 1,156 checks and the same
 records. ``make test_prereqs`` took 187 s alone and 104 s with ``-j2``,
 and made the same 1,419 files.
 
-From these figures, and not from a full run, ``make ci`` is estimated at
+The first full ``make ci`` of this arrangement, on ``f50b1bb`` in a fresh
+clone with an empty ``HOME``, took 51 s for lint, about 1,140 s for the
+tests and 1,057 s for the mutants with the proofs beside them (481 s), and
+its coverage step failed: five residual parts stopped at the 600 s limit of
+a Verilator run, because the table logic of ``nel_res_byp_suffix`` was
+evaluated again several times a cycle. On ``842c461``, with that logic in a
+block of its own, a 300-block residual run takes 16.1 s of simulation
+against 63.5 s before. The next ``make ci`` passed lint (48 s), the tests
+(about 1,100 s) and the mutants with the proofs beside them (1,159 s and
+542 s), and its coverage step was still running when these figures were
+written.
+
+From the group figures, and not from a full run, ``make ci`` was estimated at
 about 42 minutes on eight cores: 44 s for lint and elab, about 60 s for the
 shared test inputs, about 700 s for the tests (the suite of ``test_top``
 once its stream sets are made), about 640 s for the mutants with the proofs
