@@ -14,33 +14,10 @@
 import os
 import sys
 
+from ts_records import bits, records
+
 REC_PICTURE = 0x01
 SUMMARY_FIELDS = ("rice_max", "stat_coeff_max", "rice_starts_above4")
-
-
-def bits(word, lsb, width):
-    return (word >> lsb) & ((1 << width) - 1)
-
-
-def records(path):
-    """Yield (job, section, words) for every record of a record file"""
-    job, section, pending = None, "hdr", []
-    for line in open(path):
-        line = line.strip()
-        if line.startswith("# job"):
-            job, section = int(line.split()[2]), "hdr"
-            continue
-        if line == "# ctu":
-            section = "ctu"
-            continue
-        if not line or line.startswith("#"):
-            continue
-        pending.append(int(line, 16))
-        if len(pending) == 1 + bits(pending[0], 8, 12):
-            yield job, section, pending
-            pending = []
-    if pending:
-        raise ValueError("%s: record cut after %d words" % (path, len(pending)))
 
 
 def sps_flag(path):
