@@ -104,8 +104,8 @@ The master issues INCR bursts only, with ``arsize``/``awsize`` of 16 bytes,
 at most 16 beats, never crossing a 256-byte boundary. ``arcache`` and
 ``awcache`` are ``4'b0011`` and ``arprot``/``awprot`` are ``3'b000``. Read
 data of different IDs may interleave. Write data is issued in the order of
-the write addresses, and the master never issues write data ahead of its
-address. Every output of the block comes straight from a register.
+the write addresses, and the master presents a burst's write data only after
+its write address has been accepted. Every output of the block comes straight from a register.
 
 Reset
 =====
@@ -130,7 +130,8 @@ Register map
 ============
 
 All registers are 32 bits wide. Unmapped addresses read as zero and ignore
-writes. Every access gets an ``OKAY`` response. Writes honour ``wstrb`` for
+writes. Write-only registers, and bits outside a register's fields, read as
+zero. Every access gets an ``OKAY`` response. Writes honour ``wstrb`` for
 read-write registers. For the command registers (``CMD_PUSH``,
 ``CPL_POP``, ``CNT_CLEAR``) any write with a nonzero ``wstrb`` counts, and
 ``CNT_CLEAR`` also needs bit 0 of the data set. The write address and write
@@ -186,7 +187,7 @@ write channels while two write responses are waiting.
    * - 0x044
      - ``CMD_BS_HI``
      - RW
-     - bitstream address [``AXI_ADDR_WIDTH``-1:32]; higher bits read as zero
+     - bitstream address [``AXI_ADDR_WIDTH``-1:32]
    * - 0x048
      - ``CMD_BS_LEN``
      - RW
@@ -278,8 +279,9 @@ Jobs and completions
 You write a job into the staging registers and commit it with a write to
 ``CMD_PUSH``. The staging registers keep their values, so consecutive jobs
 only need the fields that change. The command queue holds 32 jobs. The
-block takes a job from the queue only when the completion ring has a free
-slot, and allocates that slot at the same time. The slot is held until you
+block takes the oldest queued job when a ring slot is free and no job taken
+before it still waits for the header path, and allocates that slot at the
+same time. The slot is held until you
 pop the completion, so the 32-entry command queue and the 32 in-flight jobs
 are independent: you can have 32 jobs queued while 32 others are in flight.
 
@@ -587,7 +589,9 @@ Picture record (0x01)
 The record has 5 words. The engine uses words 0 to 2 only, so the
 range-extension fields that change the slice data syntax sit in word 2,
 and those that only change reconstruction sit in word 4. The range-extension
-fields are zero for a stream whose SPS or PPS has no range extension.
+fields are zero for a stream whose SPS or PPS has no range extension. A
+field whose element the SPS or PPS does not code and H.265 does not infer
+is zero, as are the PCM fields of an SPS without PCM.
 
 The header path writes the picture record after it has parsed the first
 slice segment header of the access unit, before it has seen the later
@@ -826,7 +830,8 @@ use any CTU of a segment before it has read that segment's slice end record
 with status 0. A nonzero CTU end status marks the CTU at which the error was
 detected. CTUs decoded before the detection carry status 0 in their own CTU
 end records, although their data may be damaged, so the slice end record
-decides.
+decides. A CTU end record with the error is written also for a CTU whose
+CTU record was not.
 
 A slice segment normally ends at the CTU whose ``end_of_slice_segment_flag``
 is 1. Its CTU limit is the tile-scan address of the first CTU of the next
@@ -862,7 +867,7 @@ Word 0: [22:20] x and [25:23] y of the CU within the CTU in units of 8
 luma samples, [27:26] ``log2CbSize - 3``, [29:28] prediction (0 intra, 1
 inter, 2 skip), [32:30] ``part_mode`` as its value in H.265 Table 7-10,
 [33] ``cu_transquant_bypass_flag``, [34] ``pcm_flag``, [37:35]
-``merge_idx`` (skip only), [38] ``rqt_root_cbf`` (inter only; 1 for intra),
+``merge_idx`` (skip only), [38] ``rqt_root_cbf`` (1 for intra, 0 for skip),
 and for intra CUs ``IntraPredModeY`` of partitions 0 to 3 in [44:39],
 [50:45], [56:51] and [62:57] (partitions 1 to 3 repeat partition 0 for
 ``PART_2Nx2N``). The mode fields are zero for a PCM CU. A skipped CU is this one word.
@@ -989,7 +994,7 @@ Error codes
    * - 0x01
      - ``OVERRUN``
      - the arithmetic decoder needed bits past its substream
-     - the CTU being decoded
+     - the CTU being decoded, or the substream's first CTU when the substream is too short for the arithmetic decoder to start
    * - 0x02
      - ``EARLY_END``
      - a terminate bin of 1 did not land on its substream end (the last bit that the arithmetic decoder took is not 1, a bit from there to the byte boundary is not 0, or that boundary is not the substream end), an ``end_of_slice_segment_flag`` of 1 was decoded in a substream before the segment's last while entry points remain, even where it lands on that substream's end, or bytes other than ``cabac_zero_words`` follow the last substream
@@ -1012,7 +1017,7 @@ Error codes
      - the CTU being decoded
    * - 0x07
      - ``SLICE_ADDR``
-     - a slice segment address below the expected address, or past the picture
+     - a slice segment address below the expected address
      - the segment's first CTU
    * - 0x08
      - ``END_MISSING``
@@ -1021,10 +1026,10 @@ Error codes
    * - 0x09
      - ``SUBSET_BIT``
      - ``end_of_subset_one_bit`` equal to 0
-     - the CTU being decoded
+     - the CTU whose ``end_of_slice_segment_flag`` preceded the bit, whose CTU end record carries the status
    * - 0x0A
      - ``MISSING_CTU``
-     - no slice segment covered some CTUs of the picture
+     - no slice segment covered some CTUs of the picture, detected when a decoded segment starts past the expected address, or at the picture's end for CTUs after its last segment
      - the first missing CTU
    * - 0x0B
      - ``DEP_SKIPPED``
@@ -1045,7 +1050,7 @@ Error codes
    * - 0x10
      - ``HDR_SLICE``
      - a slice segment header error; the segment is marked bad
-     - the segment's first CTU when known, else all ones
+     - the segment's first CTU when known and inside the picture, else all ones
    * - 0x11
      - ``HDR_PARAM``
      - the active SPS or PPS failed to parse
@@ -1091,8 +1096,9 @@ Error codes
      - the records do not fit the record buffer; writing stopped
      - all ones
 
-The completion carries the first error of the job in the order it was
-detected. A job that fails in the header path with an error from 0x11 to
+The completion carries the first error of the job. Within a picture, errors
+count in segment order: a bad segment's ``HDR_SLICE`` at its place, and
+``MISSING_CTU`` where the gap is found. A job that fails in the header path with an error from 0x11 to
 0x18 is not dispatched, and its completion has engine 15, zero bins and
 zero cycles. A job whose header section cannot be written (``AXI_WRITE``
 or ``REC_OVERFLOW`` in the header section) is not dispatched either and
@@ -1136,7 +1142,10 @@ the last bin of its last ``coeff_abs_level_remaining`` when it has one. The
 record of every sub-block completed before the error bin is therefore
 written with all its levels, however soon after that sub-block the error
 comes. The record of the sub-block that holds the error bin, or the level
-that raised ``LEVEL_RANGE``, is not written. A segment that ends on a read
+that raised ``LEVEL_RANGE``, is not written. An ``OVERRUN`` inside PCM
+samples keeps every PCM record whose samples were all read. The whole PU
+records of an inter CU are kept even when its CU record, which is whole
+only at ``rqt_root_cbf``, is not. A segment that ends on a read
 error keeps the whole records of the syntax decoded up to and including the
 cycle in which the error reaches the engine. The coefficient record of a
 sub-block whose last bin is decoded in that cycle is written, and so is a CU
@@ -1193,10 +1202,18 @@ so the completion's bin count ends with the greater-1 or greater-2 flag
 before it.
 
 Every start code (``00 00 01``) of the access unit begins a NAL unit, which
-ends at the next start code or at the end of the access unit, less its
-trailing zero bytes. A unit shorter than its two-byte header, such as the
+ends at the next byte-aligned ``00 00 00`` or ``00 00 01`` or at the end of
+the access unit, less its trailing zero bytes (ITU-T H.265, B.2). Bytes
+between a ``00 00 00`` and the next start code belong to no NAL unit and are
+ignored. A unit shorter than its two-byte header, such as the
 empty unit after a start code in the last bytes of the access unit or
 between two start codes, fails the job with ``HDR_TRUNC``.
+
+Slice segments are NAL unit types 0 to 9 and 16 to 21. Every other unit
+except SPS, PPS, end of sequence and end of bitstream is skipped, as is
+every unit with ``nuh_layer_id`` above 0. After an end of sequence or end
+of bitstream the next picture starts a coded video sequence
+(``NoRaslOutputFlag`` 1 for a CRA picture, ITU-T H.265, 8.1.3).
 
 The header path parses every SPS and PPS of the access unit, also after a
 job error, so the parameter-set store stays current for the next job. Once a
@@ -1296,7 +1313,8 @@ refers to the slot completes with ``HDR_PARAM``.
        column widths or row heights that leave the last column or row empty
      - ``HDR_PARAM``
    * - slice segment
-     - ``slice_type`` above 2, a ``short_term_ref_pic_set_idx`` that names
+     - ``slice_segment_address`` of ``PicSizeInCtbsY`` or more,
+       ``slice_type`` above 2, a ``short_term_ref_pic_set_idx`` that names
        no set, ``num_long_term_sps`` above the SPS's long-term count, an
        ``lt_idx_sps`` that names no entry, more than 32 long-term pictures,
        ``num_ref_idx_l*_active_minus1`` above 14, a P or B slice with
