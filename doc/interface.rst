@@ -191,7 +191,7 @@ write channels while two write responses are waiting.
    * - 0x048
      - ``CMD_BS_LEN``
      - RW
-     - access unit length in bytes
+     - access unit length in bytes; a job of length 0 completes with ``HDR_NO_SLICE``
    * - 0x04C
      - ``CMD_REC_LO``
      - RW
@@ -292,6 +292,14 @@ order, although engines finish out of order. Read the other ``CPL_*``
 registers after you have seen ``valid``, then write ``CPL_POP``. While
 ``valid`` is 0 the other fields of ``CPL_INFO`` and the other ``CPL_*``
 registers read as zero.
+
+Each picture that passes the header path goes to an engine. An engine is
+idle while every picture dispatched to it has ended, and an engine has room
+while fewer than four of its jobs wait for their completions to be written.
+A picture goes to the lowest-numbered idle engine with room. When no idle
+engine has room, it waits as the pending picture of the lowest-numbered engine that
+has room and no pending picture, and that engine starts it when the current
+picture ends. ``CPL_INFO`` names the engine.
 
 The record buffer base must be 64-byte aligned (the low bits are ignored).
 The block never writes outside ``[base, base + size)``.
