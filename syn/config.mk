@@ -16,15 +16,9 @@ export VERILOG_FILES       := $(addprefix $(NEL_ROOT)/,$(filter %.v,$(shell cat 
 export VERILOG_INCLUDE_DIRS = $(NEL_ROOT)/rtl/include $(NEL_ROOT)/rtl/hdr
 export SDC_FILE             = $(NEL_ROOT)/syn/nel.sdc
 
-# Build the units at the small build's sizes
-NEL_PARAMS_nel_csr   = NUM_ENGINES 1 MAX_PIC_WIDTH 4096
-NEL_PARAMS_nel_sched = NUM_ENGINES 1
-NEL_PARAMS_nel_fetch = NUM_ENGINES 1
-NEL_PARAMS_nel_out   = NUM_ENGINES 1
-NEL_PARAMS_nel_hdr   = MAX_PIC_WIDTH 4096
-NEL_PARAMS_nel_ctu   = MAX_PIC_WIDTH 4096
-NEL_PARAMS_nel_eng   = MAX_PIC_WIDTH 4096
-export VERILOG_TOP_PARAMS = $(NEL_PARAMS_$(NEL_UNIT))
+# Build the units with the small build's parameters
+include $(NEL_ROOT)/syn/params.mk
+export VERILOG_TOP_PARAMS = $(NEL_SMALL_PARAMS_$(NEL_UNIT))
 
 # RAM macros behind nel_ram_sp and nel_ram_dp
 NEL_MACROS = fakeram_256x128 fakeram_256x64 fakeregfile_128x64 \
