@@ -40,9 +40,6 @@ export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2
 export TNS_END_PERCENT    = 100
 
-# Finish the hold repair that the flow's buffer budget cuts short
-export POST_CTS_TCL = $(NEL_ROOT)/syn/hold_repair.tcl
-
 # Repair hold to 10 ps after the clock tree and after global routing, because
 # detailed routing took 0.6 ps at the BC corner from a path of nel_hdr that
 # the repair after global routing had left at 0
