@@ -11,8 +11,12 @@ PNR_EXE      ?= /usr/local/bin/laypnr
 # sim_run: top, file list, extra sources, seed
 sim_run = $(SIM) $(SIM_FLAGS) -f $(2) $(3) --top $(1) --seed $(4)
 
-# synth_run: top, file list, constraints, output folder
-synth_run = tools/synth.sh $(1) $(2) $(3) $(4)
+# synth_run: top, file list, constraints, output folder, and the top's parameters as
+# pairs of name and value
+synth_run = tools/synth.sh $(1) $(2) $(3) $(4) $(call synth_params,$(5))
+
+# synth_params: pairs of name and value as parameters of the top
+synth_params = $(if $(1),-G $(word 1,$(1))=$(word 2,$(1)) $(call synth_params,$(wordlist 3,$(words $(1)),$(1))))
 
 # synth_run_full: as synth_run, at the highest effort, for the full-size design, with the
 # worst paths from the registers of the fifth argument
