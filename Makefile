@@ -46,12 +46,15 @@ test_prereqs: $(TEST_PREREQS)
 test: $(UNIT_TESTS)
 	@echo "test: all unit and top-level tests passed"
 
-# Synthesize one module or the full design at 450 MHz
+# Synthesize one module or the full design at 450 MHz, a module with the parameters
+# that both builds give it
+include syn/params.mk
 UNIT           ?= nel_bin
 SYNTH_FILELIST ?= rtl/nel_large.f
 SYNTH_UNITS    ?= nel_bin nel_ctu nel_res nel_eng nel_hdr nel_fetch nel_out nel_csr nel_sched nel_nal
+SYNTH_PARAMS   ?= $(NEL_PARAMS_$(UNIT))
 synth_unit:
-	$(call synth_run,$(UNIT),$(SYNTH_FILELIST),syn/nel_synth.sdc,$(BUILD)/synth/$(UNIT))
+	$(call synth_run,$(UNIT),$(SYNTH_FILELIST),syn/nel_synth.sdc,$(BUILD)/synth/$(UNIT),$(SYNTH_PARAMS))
 
 # Registers of the S2 decision: the decoder's range, offset and multiples, the byte
 # feed's bit offset and window, and the S2 context state
