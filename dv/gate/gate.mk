@@ -10,12 +10,23 @@ GATE_MACROS   = $(sort $(wildcard rtl/common/macros/*.v))
 
 gate: gate_reset gate_registers gate_natural
 
-# Synthesize the small build; a clock miss still leaves a netlist to simulate
+# Synthesize the small build and fail when it misses the clock
 gate_netlist: $(GATE_NETLIST)
+	@status=$$(cat $(GATE_BUILD)/synth/status 2>/dev/null); \
+	if [ "$$status" != 0 ]; then \
+	  echo "gate_netlist: the small build misses the clock or its synthesis failed (status '$$status', $(GATE_BUILD)/synth/summary.txt)" >&2; \
+	  exit 1; \
+	fi; \
+	echo "gate_netlist: the small build meets the clock"
 
+# Keep a netlist that misses the clock, so that the simulations can still run on it.
+# Its status is kept for gate_netlist.
 $(GATE_NETLIST): rtl/nel_small.f syn/nel.sdc syn/nel_synth.sdc $(wildcard rtl/*/*.v rtl/include/*.vh rtl/hdr/*.vh)
-	@mkdir -p $(GATE_BUILD)
-	$(call synth_run,nel_top_small,rtl/nel_small.f,syn/nel_synth.sdc,$(GATE_BUILD)/synth) || [ $$? -eq 2 ]
+	@mkdir -p $(GATE_BUILD)/synth
+	@rm -f $(GATE_BUILD)/synth/status
+	$(call synth_run,nel_top_small,rtl/nel_small.f,syn/nel_synth.sdc,$(GATE_BUILD)/synth); \
+	status=$$?; echo $$status >$(GATE_BUILD)/synth/status; \
+	[ $$status -eq 0 ] || [ $$status -eq 2 ]
 
 # File lists with the cell models and the macro models in place of the RTL
 $(GATE_BUILD)/reset.f $(GATE_BUILD)/registers.f: $(GATE_NETLIST)
