@@ -1217,11 +1217,12 @@ but they are still written in the cycle of the bin. Each is reached through
 at most a multiplexer, an adder or a shift after the bin. Delaying them needs
 forwarding for the slots and levels that the next cycle writes.
 
-Synthesis of ``nel_res`` alone (``make synth_unit UNIT=nel_res``) at the
-ASAP7 slow corner with the project constraints, 650 ps port budgets, meets
-450 MHz with 9 ps to spare by the layout estimate, with about 18,580
-cells. The latest path runs from a row choice of the raise tables
-(``u_suffix``) to ``res_byp_done``. The bypass results follow the late inputs through a
+Synthesis of ``nel_res`` alone (``make synth_unit UNIT=nel_res``, with
+``TAIL_OVERLAP`` 1) at the ASAP7 slow corner with the project constraints,
+650 ps port budgets and the clock insertion delay, meets 450 MHz with 13 ps
+to spare by the layout estimate, with about 18,080 cells. The latest path
+runs from a row choice of the raise tables (``u_suffix``) to
+``res_byp_used``. The bypass results follow the late inputs through a
 16-way selection.
 
 The unit test (``make test_res``) replays bin traces against ``nel_res``

@@ -26,8 +26,9 @@ estimate, and its reported slack comes on top of that. ``make synth`` runs
 synthesis at its highest effort. At the default effort the estimate of the
 large build moved by over 200 ps between revisions that differed only in
 logic far from the latest path. ``make synth_unit UNIT=name`` does the same
-for one unit at its default (large build) sizes, and ``make synth_units``
-runs every unit in turn. Results go to ``build/synth/TOP/``: the netlist,
+for one unit at the large build's sizes, with the parameters that both
+builds give it (``TAIL_OVERLAP`` 1 for ``nel_res``, ``syn/params.mk``),
+and ``make synth_units`` runs every unit in turn. Results go to ``build/synth/TOP/``: the netlist,
 ``stat.txt`` with cells and area, and ``summary.txt`` with the slack
 estimate and the latest path. The summary of ``make synth`` also lists the
 three worst paths that start at the decoder's registers (see Bin loop). The
@@ -40,9 +41,10 @@ Layout
 The small build holds about 200,000 cells, far past the 40,000 at which a
 block is laid out whole, so ``make pnr`` lays it out unit by unit. Every unit
 uses one config (``syn/config.mk``, with the unit in ``NEL_UNIT``) and the
-same constraints as synthesis. Units are built at the small build's sizes
-(one engine, 4096-pixel line buffers). The engine (``nel_eng``, about 80,000
-cells after synthesis) is laid out whole with its sequencer, descriptor
+same constraints as synthesis. Units are built with the parameters that
+``nel_top_small`` and ``nel_eng`` give them (``syn/params.mk``): one engine,
+4096-pixel line buffers, and ``TAIL_OVERLAP`` 1 for ``nel_res``. The
+engine (``nel_eng``, about 80,000 cells after synthesis) is laid out whole with its sequencer, descriptor
 reader and byte feed, and its three largest parts (``nel_bin``, ``nel_ctu``
 and ``nel_res``) are also laid out on their own.
 
@@ -58,13 +60,16 @@ and ``nel_res``) are also laid out on their own.
    * - clock
      - 2222 ps, 50 ps setup uncertainty, 20 ps hold uncertainty
    * - ports
-     - input and output delays of 650 ps (max) and 50 ps (min) on every port
+     - budgets of 650 ps (max) and 50 ps (min) on every port, with the clock's
+       200 ps insertion delay: input delays of 850 and 250 ps, output delays
+       of 450 and -150 ps
    * - core utilisation
      - 40 %, placement density 0.60
    * - macros
      - ``fakeram`` and ``fakeregfile`` LEF and Liberty, 2 um halo
    * - hold repair
-     - a second repair after clock tree synthesis, with buffers up to half of the instances (``syn/hold_repair.tcl``)
+     - the flow's own, after clock tree synthesis and after global routing,
+       to 10 ps (``HOLD_SLACK_MARGIN``)
    * - units
      - ``nel_csr``, ``nel_fetch``, ``nel_bin``, ``nel_sched``, ``nel_nal``,
        ``nel_res``, ``nel_ctu``, ``nel_hdr``, ``nel_out``, ``nel_eng``
@@ -91,13 +96,21 @@ The hold uncertainty is lower than the setup uncertainty because clock
 jitter moves both edges of a hold check together. The clock tree's own skew
 is timed in full after clock tree synthesis.
 
-Each port of a unit has a minimum input delay of 50 ps, while the clock
-reaches the unit's flip-flops some 200 ps after its source, so every path
-from an input to a flip-flop or a macro pin needs hold buffers. The flow's
-own repair stops once its buffers reach a fifth of the instances, which
-left ``nel_csr`` 68 ps short at the write pins of its completion RAM. The
-second repair finishes the job, and it changes nothing in a unit that has
-no hold violation left.
+Once the clock tree is built, the clock reaches the flip-flops of a unit
+about 200 ps after its source, and it reaches the flip-flops of the units
+around it just as late. The port delays are given against the ideal clock,
+so they carry that insertion delay (``clock_insertion`` in
+``syn/nel.sdc``): it is added to the input delays and taken from the output
+delays. An input path therefore needs no hold buffers for the delay of the
+tree, and it gets no more setup time than the assembled block gives it. The
+flow's own hold repair is the only one.
+
+The insertion delay is one figure for both corners. The units' own trees
+take about 100 to 190 ps at the WC corner and 60 to 100 ps at the BC
+corner, so the BC corner times an output as if the flip-flop behind the
+port were clocked some 100 ps later than the unit's own. The repair
+buffers those outputs for hold, and the worst BC hold slack of most units lies on an
+output, a few ps above zero.
 
 Gate-level checks
 =================
@@ -116,7 +129,8 @@ picture of ``testsrc2`` at QP 37 (one CTU, 5,927 bins), whose records are
 compared word by word with the model. The netlist is synthesized again only
 when the RTL changes. ``make gate_netlist`` runs that synthesis alone, which
 is the quick way to the small build's slack estimate
-(``build/gate/synth/summary.txt``).
+(``build/gate/synth/summary.txt``), and fails when the netlist misses the
+clock. ``make gate`` still simulates a netlist that misses the clock.
 
 Results
 =======
@@ -126,7 +140,7 @@ bypass alignment, unless its row names another revision. Each layout row
 names the revision of its run, at which the unit's RTL was the same as now. Slack is in ps
 and area in um2. Cells are standard cells, with fill and tap cells left out
 of the layout counts. The layout area includes the macros, which take 817.2
-of the 2,062.6 um2 of ``nel_csr``.
+of the 1,854.6 um2 of ``nel_csr``.
 
 Full design
 -----------
@@ -142,21 +156,32 @@ Full design
      - slack at 450 MHz
    * - ``make synth``
      - ``nel_top_large``
-     - 508,241
-     - 117,651.8
-     - 3
-     - 36
+     - 505,313
+     - 117,367.1
+     - -19 (missed)
+     - 14
    * - ``make gate_netlist``
      - ``nel_top_small``
-     - 188,234
-     - 71,069.4
-     - 14
-     - 47
+     - 188,605
+     - 71,074.1
+     - 41
+     - 74
 
-Both builds meet 450 MHz with more than the 33 ps asked. The latest path
-of both builds runs from a coding-tree register (``u_ctu.u_tt.t_log2_reg``
-in the large build, ``u_ctu.u_ctl.q_log2_reg`` in the small one) through
-the candidate's context index to ``s2_state_reg``, a path of S1. On
+Both rows were measured on ``a9d2945``, whose port delays carry the clock
+insertion delay, on the RTL of ``d487642``. The small build meets 450 MHz
+with more than the 33 ps asked. Its latest path runs from the residual
+unit's scan register (``u_res.scan_reg``) through the candidate's context
+index to ``s2_state_reg``, a path of S1.
+
+The large build misses the 33 ps asked by 19 ps, so ``make synth`` fails.
+Its latest path runs from the byte feed's offset register
+(``u_bin.u_feed.off_reg``) through the decided bypass bits and the
+Exp-Golomb sum of a motion vector difference into the prediction unit's
+magnitude register (``u_ctu.u_pu.abs_reg``), a path of the decided bin.
+The port delays time only the ports of ``nel_top_large``, but synthesis
+draws its cells anew. With the port delays of ``d487642`` the same RTL
+met the clock with 3 ps beyond the margin (508,241 cells, 117,651.8 um2),
+with its latest path from ``u_ctu.u_tt.t_log2_reg`` to ``s2_state_reg``. On
 ``28d50a1``, the revision before bypass alignment, the large build kept 2
 ps beyond the margin and the small one 33 ps, and the latest path of the
 large build ran in the residual unit's bypass decoder, from its prefix
@@ -481,7 +506,8 @@ ideal clocks and no repair of large fan-outs and says nothing of the margin
 they keep. Layout gives the figures instead. The corner timing of ``make
 pnr`` reports the three worst setup paths from the decoder's range, offset
 and multiple registers and the byte feed's offset register at the WC corner
-of the routed unit. On ``d487642`` they are:
+of the routed unit. The rows of ``nel_eng`` come from its layout on
+``d487642``, and the row of ``nel_bin`` from ``a9d2945``:
 
 .. list-table::
    :header-rows: 1
@@ -505,10 +531,11 @@ of the routed unit. On ``d487642`` they are:
    * - ``nel_bin``
      - ``u_feed.off_reg[2]``
      - ``s2_byp_bits[0]`` (port)
-     - 227.0
+     - 348.4
 
 The three of the routed engine end in the coding tree's record and
-prediction unit registers. On ``28d50a1``, before bypass alignment, the
+prediction unit registers. The path of ``nel_bin`` ends at a port, whose
+output delay has carried the 200 ps insertion delay since ``a9d2945``. On ``28d50a1``, before bypass alignment, the
 three were 228.6, 228.9 and 229.1 ps, from the decoder's
 ``mult_ok_reg`` into the byte feed's window, and the worst path of
 ``nel_bin`` alone kept 268.4 ps. On ``9cf6c2d`` the three were 214.9, 215.4 and 221.5 ps, into the coding
@@ -554,15 +581,22 @@ Layout units
 ------------
 
 Each row comes from ``make pnr_UNIT``, the target that ``make pnr`` runs for
-each unit, and every unit passes. The four units whose RTL changed for
-bypass alignment (``nel_bin``, ``nel_res``, ``nel_hdr`` and ``nel_eng``)
-were laid out again on the RTL of ``d487642``. The other units keep the
-rows of the revisions named, and their RTL has not changed since, except
+each unit, and every unit passes. ``nel_csr``, ``nel_nal``, ``nel_out``,
+``nel_bin``, ``nel_res`` and ``nel_ctu`` were laid out on ``a9d2945``, with
+the insertion delay in the port delays, the flow's own hold repair alone,
+and ``nel_res`` at ``TAIL_OVERLAP`` 1. Their RTL is that of ``d487642``.
+The worst WC setup path of ``nel_csr``, ``nel_res`` and ``nel_ctu`` starts
+at an input, that of ``nel_nal`` and ``nel_bin`` ends at an output, and that
+of ``nel_out`` runs between registers.
+
+The rows of ``nel_fetch``, ``nel_sched``, ``nel_hdr`` and ``nel_eng`` are
+still from the earlier runs that they name, with port delays that lack the
+insertion delay and with a second hold repair after the clock tree. Their
+setup slack on input paths is up to 200 ps too high, and on output paths
+up to 200 ps too low. Their RTL has not changed since, except
 ``rtl/include/nel_defs.vh``, whose new context names, picture record
-fields, counter width and error code they do not use. ``nel_bin`` kept
-228.5 ps of WC setup slack on ``28d50a1`` and keeps 123.3 ps now, and
-``nel_eng`` 84.9 ps then and 126.6 ps now, so a unit's figure moves by
-some tens of ps from one layout to the next.
+fields, counter width and error code ``nel_fetch`` and ``nel_sched`` do not
+use. A unit's figure moves by some tens of ps from one layout to the next.
 
 The layout repairs hold to 10 ps after the clock tree and after global
 routing (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) since ``efaa6b6``.
@@ -570,7 +604,8 @@ With the flow's default of 0, ``nel_hdr`` failed twice on the RTL of
 ``28d50a1`` with -0.6 ps of BC hold slack after detailed routing, the
 second time with the margin raised only in the repair after the clock
 tree, which found nothing to repair. The rows of earlier revisions were
-laid out with the margin at 0.
+laid out with the margin at 0. Detailed routing takes a few ps of the
+margin back at the BC corner, so a BC hold slack below 10 ps still passes.
 
 .. list-table::
    :header-rows: 1
@@ -589,14 +624,14 @@ laid out with the margin at 0.
      - equivalence
      - result
    * - ``nel_csr``
-     - ``e84eefa``
-     - 11,442
+     - ``a9d2945``
+     - 9,017
      - 8
-     - 2,062.6
-     - 205.7
-     - 58.0
-     - 907.1
-     - 21.2
+     - 1,854.6
+     - 319.1
+     - 57.5
+     - 843.0
+     - 9.5
      - 0
      - 0
      - equivalent, x as don't-care
@@ -615,14 +650,14 @@ laid out with the margin at 0.
      - equivalent, x as don't-care
      - passed
    * - ``nel_bin``
-     - ``d487642``
-     - 21,030
+     - ``a9d2945``
+     - 19,203
      - 0
-     - 2,828.6
-     - 123.3
-     - 54.7
-     - 718.5
-     - 14.0
+     - 2,800.8
+     - 327.0
+     - 54.3
+     - 747.8
+     - 13.7
      - 0
      - 0
      - equivalent, x as don't-care
@@ -641,40 +676,40 @@ laid out with the margin at 0.
      - equivalent, x free
      - passed
    * - ``nel_nal``
-     - ``20770ec``
-     - 23,144
+     - ``a9d2945``
+     - 22,692
      - 0
-     - 3,098.1
-     - 210.2
-     - 51.4
-     - 743.7
-     - 12.3
+     - 3,063.8
+     - 234.0
+     - 44.6
+     - 780.4
+     - 4.1
      - 0
      - 0
      - equivalent, x as don't-care
      - passed
    * - ``nel_res``
-     - ``d487642``
-     - 19,608
+     - ``a9d2945``
+     - 19,757
      - 0
-     - 2,245.5
-     - 185.3
-     - 56.2
-     - 535.3
-     - 14.6
+     - 2,224.2
+     - 189.0
+     - 49.2
+     - 549.8
+     - 6.8
      - 0
      - 0
      - equivalent, x as don't-care
      - passed
    * - ``nel_ctu``
-     - ``9cf6c2d``
-     - 24,922
+     - ``a9d2945``
+     - 24,286
      - 0
-     - 3,182.3
-     - 123.8
-     - 48.5
-     - 519.9
-     - 10.7
+     - 3,121.4
+     - 170.4
+     - 49.5
+     - 531.3
+     - 7.6
      - 0
      - 0
      - equivalent, x as don't-care
@@ -693,14 +728,14 @@ laid out with the margin at 0.
      - equivalent, x as don't-care
      - passed
    * - ``nel_out``
-     - ``18d1599``
-     - 48,850
+     - ``a9d2945``
+     - 45,648
      - 0
-     - 6,641.5
-     - 276.1
-     - 43.6
-     - 835.5
-     - 10.1
+     - 6,430.7
+     - 170.7
+     - 43.3
+     - 823.2
+     - 3.7
      - 0
      - 0
      - equivalent, x free
@@ -722,9 +757,11 @@ laid out with the margin at 0.
 Gate level
 ----------
 
-The small build's netlist holds 188,234 cells (44,199 registers, area
-71,069.4) and meets the clock with 14 ps to spare beyond the 33 ps asked.
-``make gate`` ran on the RTL of ``d487642``.
+The small build's netlist of ``a9d2945`` holds 188,605 cells (44,199
+registers, area 71,074.1) and meets the clock with 41 ps to spare beyond
+the 33 ps asked. The simulations below ran on the netlist of ``d487642``,
+synthesized with port delays that lacked the insertion delay, and have not
+been run on the netlist of ``a9d2945``.
 
 .. list-table::
    :header-rows: 1
@@ -747,8 +784,11 @@ Not run
 
 ``make pnr`` was not run in one piece. Each unit was laid out with its own
 target at the revision that its row names, and a unit was laid out again
-whenever its RTL changed. No KLayout DRC or LVS is run, because the ASAP7
-platform gives no sign-off deck beyond the router's own checks. The full
-design is synthesized and timed but never laid out. Of the top-level tests, only ``registers`` and
+whenever its RTL changed. ``nel_fetch``, ``nel_sched``, ``nel_hdr`` and
+``nel_eng`` have not been laid out with the insertion delay in the port
+delays, and ``make gate`` has not been run on the netlist of ``a9d2945``.
+No KLayout DRC or LVS is run, because the ASAP7 platform gives no sign-off
+deck beyond the router's own checks. The full design is synthesized and
+timed but never laid out. Of the top-level tests, only ``registers`` and
 one picture of ``natural`` run on the netlist, because the others take too
 long at gate level for the sign-off run.
