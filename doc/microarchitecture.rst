@@ -72,8 +72,12 @@ Dispatch: ``nel_sched`` to ``nel_eng``
 ``disp_seg_count``. ``disp_ready`` is high while the engine has its
 pending-dispatch register free, and it must not fall while the engine has
 no dispatch to take. The scheduler offers each ready picture to the
-lowest-numbered engine whose ``disp_ready`` is high and which has fewer
-than four jobs whose completion has not been written. ``eng_done_valid``
+lowest-numbered idle engine that can take it. An engine is idle when every
+picture dispatched to it has reported its end on ``eng_done_valid``, so it
+decodes nothing and holds no pending picture. When no engine is idle, the
+picture goes to the lowest-numbered engine whose ``disp_ready`` is high. In
+both cases the engine must have fewer than four jobs whose completion has
+not been written. ``eng_done_valid``
 (one cycle, never blocked) reports ``eng_done_slot``, ``eng_done_error``,
 ``eng_done_err_ctu``, ``eng_done_bins``, ``eng_done_cycles`` when the
 engine has issued the ``CLOSE`` of the picture's CTU section. The

@@ -28,7 +28,8 @@ module nel_sched_chk #(
     input logic [              4:0] cpl_slot,
     input logic [              7:0] hdr_done_error,
     input logic [8*NUM_ENGINES+7:0] out_done_error,
-    input logic [  NUM_ENGINES-1:0] disp_fire
+    input logic [  NUM_ENGINES-1:0] disp_fire,
+    input logic [  NUM_ENGINES-1:0] eng_room
 );
 
   // Skip the first edge, whose past is unknown
@@ -183,6 +184,36 @@ module nel_sched_chk #(
   ) & ~$past(
       disp_ready
   )) == 0);
+
+
+  // An engine is idle once every picture dispatched to it has reported its end. A new dispatch
+  // goes to the lowest idle engine that can take it, else to the lowest engine that can.
+  int unsigned eng_open[NUM_ENGINES];
+  logic [NUM_ENGINES-1:0] eng_idle_seen;
+  logic [NUM_ENGINES-1:0] eng_can_take;
+  logic [NUM_ENGINES-1:0] idle_take;
+  logic [NUM_ENGINES-1:0] expected_pick;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (!rst_n) eng_open[e] <= 0;
+      else eng_open[e] <= eng_open[e] + int'(disp_fire[e]) - int'(eng_done_valid[e]);
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) eng_idle_seen[e] = (eng_open[e] == 0);
+    eng_can_take  = disp_ready & eng_room;
+    idle_take     = eng_can_take & eng_idle_seen;
+    expected_pick = (idle_take != 0) ? (idle_take & -idle_take) : (eng_can_take & -eng_can_take);
+  end
+
+  a_dispatch_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_load |=> disp_valid == $past(
+      expected_pick
+  ));
+  a_engine_report_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) (eng_done_valid & eng_idle_seen) == 0);
 
 endmodule
 

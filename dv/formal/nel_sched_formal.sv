@@ -301,6 +301,46 @@ module nel_sched_formal (
 
   ap_dispatch_ready :
   assert property (@(posedge clk) !rst_n || (disp_valid & ~disp_valid_was & ~disp_ready_was) == 0);
+
+  // Completions written for each engine, counted as the scheduler frees its room
+  logic [NUM_ENGINES-1:0][5:0] written;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_ENGINES; i++) begin
+      if (!rst_n) written[i] <= 6'd0;
+      else written[i] <= written[i] + 6'(cpl_valid && cpl_engine == 4'(i));
+    end
+  end
+
+  // Expected pick: the lowest idle engine that can take a picture, else the lowest one that can
+  logic [NUM_ENGINES-1:0] eng_idle;
+  logic [NUM_ENGINES-1:0] eng_free;
+  logic [NUM_ENGINES-1:0] eng_idle_free;
+  logic [NUM_ENGINES-1:0] pick;
+  logic [NUM_ENGINES-1:0] pick_was;
+  logic [NUM_ENGINES-1:0] free_busy_was;
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENGINES; i++) begin
+      eng_idle[i] = dispatched[i] == eng_reports[i];
+      eng_free[i] = disp_ready[i] &&
+          (6'(dispatched[i] - written[i] - 6'(cpl_valid && cpl_engine == 4'(i))) < 6'd4);
+    end
+    eng_idle_free = eng_idle & eng_free;
+    pick = (eng_idle_free != 0) ? (eng_idle_free & -eng_idle_free) : (eng_free & -eng_free);
+  end
+
+  always_ff @(posedge clk) begin
+    pick_was <= pick;
+    free_busy_was <= eng_free & ~eng_idle;
+  end
+
+  ap_dispatch_pick :
+  assert property (@(posedge clk)
+      !rst_n || (disp_valid & ~disp_valid_was) == 0 || disp_valid == pick_was);
+
+  cp_idle_over_busy :
+  cover property (@(posedge clk) rst_n && disp_valid[1] && !disp_valid_was[1] && free_busy_was[0]);
   ap_dispatch_onehot :
   assert property (@(posedge clk) !rst_n || (disp_valid & (disp_valid - 1'b1)) == 0);
 

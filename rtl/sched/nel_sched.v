@@ -165,9 +165,13 @@ module nel_sched #(
   wire head_dispatchable = head_present & ~head_failed;
   wire head_undispatched = head_present & head_failed;
 
-  // Pick the lowest free engine
+  // Pick the lowest idle engine with room, else the lowest free one
+  wire [NUM_ENGINES-1:0] eng_idle;
   wire [NUM_ENGINES-1:0] eng_free = disp_ready & eng_room;
-  wire [NUM_ENGINES-1:0] eng_pick = eng_free & ~(eng_free -{{(NUM_ENGINES - 1) {1'b0}}, 1'b1});
+  wire [NUM_ENGINES-1:0] eng_idle_free = eng_free & eng_idle;
+  wire any_idle_free = (eng_idle_free != {NUM_ENGINES{1'b0}});
+  wire [NUM_ENGINES-1:0] eng_cand = any_idle_free ? eng_idle_free : eng_free;
+  wire [NUM_ENGINES-1:0] eng_pick = eng_cand & ~(eng_cand -{{(NUM_ENGINES - 1) {1'b0}}, 1'b1});
   wire disp_empty = (disp_valid_reg == {NUM_ENGINES{1'b0}});
   wire disp_load = head_dispatchable & disp_empty & (eng_free != {NUM_ENGINES{1'b0}});
   wire [NUM_ENGINES-1:0] disp_fire = disp_valid_reg & disp_ready;
@@ -307,6 +311,7 @@ module nel_sched #(
       reg [ENG_PTR_WIDTH:0] out_ptr_next;
       reg [ENG_PTR_WIDTH:0] head_reg;
       reg [ENG_PTR_WIDTH:0] head_next;
+      reg idle_reg;
 
       reg [4:0] slot_mem[0:ENG_DEPTH-1];
       reg [31:0] bytes_mem[0:ENG_DEPTH-1];
@@ -327,6 +332,7 @@ module nel_sched #(
       wire [7:0] head_eng_error = eng_error_mem[first_index];
 
       assign eng_room[e] = ~count[ENG_PTR_WIDTH];
+      assign eng_idle[e] = idle_reg;
       assign eng_cpl_ready[e] = (head_reg != eng_ptr_reg) & (head_reg != out_ptr_reg);
       assign eng_cpl_slot[5*e+:5] = slot_mem[first_index];
       assign eng_cpl_bytes[32*e+:32] = bytes_mem[first_index];
@@ -353,11 +359,13 @@ module nel_sched #(
           eng_ptr_reg <= {(ENG_PTR_WIDTH + 1) {1'b0}};
           out_ptr_reg <= {(ENG_PTR_WIDTH + 1) {1'b0}};
           head_reg <= {(ENG_PTR_WIDTH + 1) {1'b0}};
+          idle_reg <= 1'b1;
         end else begin
           alloc_reg <= alloc_next;
           eng_ptr_reg <= eng_ptr_next;
           out_ptr_reg <= out_ptr_next;
           head_reg <= head_next;
+          idle_reg <= (alloc_next == eng_ptr_next);
         end
       end
 

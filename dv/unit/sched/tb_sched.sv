@@ -207,6 +207,7 @@ module tb_sched #(
   int next_dispatch = 0;
   bit [NUM_ENGINES-1:0] previous_disp_valid = '0;
   bit [NUM_ENGINES-1:0] previous_eligible = '0;
+  bit [NUM_ENGINES-1:0] previous_idle = '0;
 
   // Coverage
   int cov_dispatch[NUM_ENGINES];
@@ -217,6 +218,7 @@ module tb_sched #(
   int cov_out_before_hdr = 0;
   int cov_ring_full = 0;
   int cov_reports_together = 0;
+  int cov_idle_over_busy = 0;
 
   function automatic int lowest(bit [NUM_ENGINES-1:0] mask);
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -291,6 +293,7 @@ module tb_sched #(
     end
     previous_disp_valid = '0;
     previous_eligible   = '0;
+    previous_idle       = '0;
   endtask
 
   // Queue a writer report in order for its source
@@ -305,6 +308,7 @@ module tb_sched #(
   // Cycle-level monitor, model and stubs
   always @(posedge clk) begin
     bit [NUM_ENGINES-1:0] eligible;
+    bit [NUM_ENGINES-1:0] idle;
     bit [NUM_ENGINES-1:0] offer;
     int reports;
 
@@ -335,9 +339,10 @@ module tb_sched #(
         slot_done[cpl_slot] = 1;
       end
 
-      // Engines the scheduler may choose this cycle
+      // Engines the scheduler may choose this cycle, and those with no picture left to report
       for (int e = 0; e < NUM_ENGINES; e++) begin
         eligible[e] = disp_ready[e] && engine_inflight[e] < ENGINE_JOBS;
+        idle[e] = !engine_current[e] && !engine_pending[e];
         if (engine_inflight[e] == ENGINE_JOBS) cov_engine_full++;
       end
 
@@ -347,7 +352,24 @@ module tb_sched #(
         automatic int e = lowest(offer);
         automatic int id = slot_job[disp_slot];
         check($onehot(offer), "one offer at a time");
-        check(e == lowest(previous_eligible), "offer to the lowest free engine");
+        if ((previous_eligible & previous_idle) != 0) begin
+          check(e == lowest(previous_eligible & previous_idle), $sformatf(
+                "offer to engine %0d, expected the lowest idle engine %0d",
+                e,
+                lowest(
+                    previous_eligible & previous_idle
+                )
+                ));
+          if (lowest(previous_eligible) != e) cov_idle_over_busy++;
+        end else begin
+          check(e == lowest(previous_eligible), $sformatf(
+                "offer to engine %0d, expected the lowest free engine %0d",
+                e,
+                lowest(
+                    previous_eligible
+                )
+                ));
+        end
         while (next_dispatch < next_job &&
                (jobs[next_dispatch].hdr_error != 0 || jobs[next_dispatch].out0_error != 0)) begin
           next_dispatch++;
@@ -368,6 +390,7 @@ module tb_sched #(
       end
       previous_disp_valid = disp_valid & ~disp_ready;
       previous_eligible   = eligible;
+      previous_idle       = idle;
 
       // Dispatch transfers start or queue a picture in the engine stub
       for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -603,6 +626,7 @@ module tb_sched #(
              cov_header_failed, cov_writer_failed, cov_out_of_order);
     $display("tb_sched: coverage engine-full %0d out-before-header %0d ring-full %0d together %0d",
              cov_engine_full, cov_out_before_hdr, cov_ring_full, cov_reports_together);
+    $display("tb_sched: coverage idle engine chosen over a lower busy one %0d", cov_idle_over_busy);
     check(cov_header_failed > 0, "covered header failure");
     check(cov_writer_failed > 0, "covered header section write failure");
     check(cov_ring_full > 0, "covered full completion ring");
@@ -611,6 +635,7 @@ module tb_sched #(
     if (NUM_ENGINES > 1) begin
       check(cov_out_of_order > 0, "covered out-of-order completion");
       check(cov_engine_full > 0, "covered engine with four jobs");
+      check(cov_idle_over_busy > 0, "covered idle engine chosen over a lower busy one");
     end
 
     $display("tb_sched: %0d passed, %0d failed", passed, failed);
