@@ -2056,6 +2056,14 @@ loaded when it enters the FIFO, and the next picture's ``OPEN`` waits until
 the previous ``CLOSE`` has left, which is also when ``eng_done_valid`` is
 raised.
 
+``eng_done_cycles`` counts the cycles in which ``eng_busy`` is high for the
+picture, from the cycle after the engine takes the picture (or after the
+previous picture's ``CLOSE`` for a pending one) to the cycle in which the
+``CLOSE`` enters the FIFO. The sequencer's counter has not yet counted that
+last cycle when ``CLOSE`` is taken, so the completion adds 1. On an engine
+that decodes only these pictures after ``CNT_CLEAR``, ``ENG_BUSY`` is
+therefore exactly the sum of their ``CPL_CYCLES``.
+
 The engine test (``make test_eng_model``) runs the whole engine against the
 reference model. Its testbench serves the descriptor and bitstream streams
 from a memory with 4 to 40 cycles of latency and random gaps, withholds

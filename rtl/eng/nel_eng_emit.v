@@ -189,7 +189,8 @@ module nel_eng_emit #(
       done_error_next = pic_err;
       done_ctu_next = pic_err_ctu;
       done_bins_next = pic_bins;
-      done_cycles_next = pic_cycles;
+      // Count the CLOSE cycle too, since the busy counter counts it and the count does not yet
+      done_cycles_next = pic_cycles + 32'd1;
     end
 
     // Report the picture when its CLOSE leaves for the writer

@@ -41,6 +41,7 @@ module tb_eng_seq;
 
   logic disp_valid = 1'b0;
   logic disp_ready;
+  logic close_arm = 1'b0;
   logic [4:0] disp_slot = '0;
   logic [AW-1:0] disp_rec_addr = '0;
   logic [31:0] disp_rec_size = '0;
@@ -215,7 +216,7 @@ module tb_eng_seq;
   ) u_seq (
       .clk             (clk),
       .rst_n           (rst_n),
-      .disp_valid      (disp_valid),
+      .disp_valid      (disp_valid || (close_arm && pic_switch)),
       .disp_ready      (disp_ready),
       .disp_slot       (disp_slot),
       .disp_rec_addr   (disp_rec_addr),
@@ -526,6 +527,14 @@ module tb_eng_seq;
   logic [7:0] done_error_q[$];
   logic [31:0] done_ctu_q[$];
   logic [4:0] done_slot_q[$];
+  longint busy_cycles = 0;
+  longint done_cycles_sum = 0;
+
+  // Engine busy cycles and the cycles of the completions
+  always @(posedge clk) begin
+    if (rst_n && eng_busy) busy_cycles++;
+    if (eng_done_valid) done_cycles_sum += eng_done_cycles;
+  end
 
   always @(posedge clk) begin
     if (rs_valid && rs_ready) begin
@@ -747,8 +756,11 @@ module tb_eng_seq;
   // with an error, counted over the case. A picture in read_errors has its reads retried, and one
   // in given_up has them given up, so it ends early with a picture end record carrying AXI_READ.
   // Pictures after the first take their segments from later_segs when it is set.
+  // With at_close set, each picture after the first is offered in the cycle in which the picture
+  // before it hands over its CLOSE, so that it starts in the next cycle with no pending picture.
   task automatic run_case(input string name, input int pictures, input int errs[$] = {},
-                          input bit [7:0] read_errors = 8'd0, input bit [7:0] given_up = 8'd0);
+                          input bit [7:0] read_errors = 8'd0, input bit [7:0] given_up = 8'd0,
+                          input bit at_close = 1'b0);
     logic [AW-1:0] base;
     int hdr_len;
     int waited;
@@ -764,6 +776,9 @@ module tb_eng_seq;
     open_base_q = {};
     open_offset_q = {};
     done_count = 0;
+    check(!eng_busy, $sformatf("%s: engine idle at the start", name));
+    busy_cycles = 0;
+    done_cycles_sum = 0;
     ds_err_beats = errs;
     u_ds_model.beats = 0;
     $display("tb_eng_seq: case %s", name);
@@ -774,16 +789,25 @@ module tb_eng_seq;
       exp_start.push_back(exp_q.size());
       expect_picture(read_errors[p] || given_up[p]);
       @(negedge clk);
-      disp_valid <= 1'b1;
       disp_slot <= 5'(p + 3);
       disp_rec_addr <= base;
       disp_rec_size <= 32'h10000;
       disp_hdr_len <= 32'(hdr_len + hdr_pad);
       disp_seg_count <= 10'(segs.size());
-      @(posedge clk);
-      while (!disp_ready) @(posedge clk);
-      @(negedge clk);
-      disp_valid <= 1'b0;
+      if (at_close && (p > 0)) begin
+        // Offer the picture in the CLOSE cycle of the one before
+        close_arm <= 1'b1;
+        @(posedge clk iff pic_switch);
+        check(disp_ready && !nxt_valid, $sformatf(
+              "%s: picture %0d taken in the CLOSE cycle of the picture before", name, p));
+        close_arm <= 1'b0;
+      end else begin
+        disp_valid <= 1'b1;
+        @(posedge clk);
+        while (!disp_ready) @(posedge clk);
+        @(negedge clk);
+        disp_valid <= 1'b0;
+      end
     end
     exp_start.push_back(exp_q.size());
     waited = 0;
@@ -792,6 +816,16 @@ module tb_eng_seq;
       waited++;
     end
     check(done_count == pictures, $sformatf("%s: %0d completions", name, done_count));
+
+    // The busy cycles of the case are the sum of the completions' cycles
+    waited = 0;
+    while (eng_busy && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    check(busy_cycles == done_cycles_sum, $sformatf(
+          "%s: %0d busy cycles, completions hold %0d", name, busy_cycles, done_cycles_sum));
     check(ds_err_beats.size() == 0, $sformatf(
           "%s: %0d descriptor errors not reached", name, ds_err_beats.size()));
 
@@ -993,6 +1027,10 @@ module tb_eng_seq;
     // A good picture after the failures
     segs = {mk(0, 0, 0, 6, -1, 70, 2), mk(6, 0, 0, 6, -1, 70, 1)};
     run_case("good picture after failures", 1);
+
+    // Pictures that start in the cycle after the CLOSE of the one before, with no pending picture
+    segs = {mk(0, 0, 0, 6, -1, 70, 2), mk(6, 0, 0, 6, -1, 70, 1)};
+    run_case("pictures offered in the CLOSE cycle", 3, {}, 8'b0, 8'b0, 1'b1);
 
     repeat (20) @(posedge clk);
     $display("%0d passed, %0d failed", passed, failed);
