@@ -108,6 +108,15 @@ stream number. Per stream:
      - out, in
      - ``fl_req`` (one cycle) drops the queued range and the rest of the current one; ``fl_busy`` stays high until every burst already issued on the stream has returned; ``rq_ready`` is low while ``fl_busy`` is high
 
+A range of zero bytes returns no beat and no ``rd_last``, so a requester
+must never wait for one. The header path requests nothing for a job whose
+``CMD_BS_LEN`` is 0 and ends its access unit at once, so the job completes
+with ``HDR_NO_SLICE``. The engines never request an empty range. The
+header path marks a slice segment bad when its slice data is empty, and a
+bad segment's bytes are not read. A descriptor range runs to the end of the
+header section, or 64 bytes past the end when the reader is already
+there.
+
 Bursts are 256-byte aligned pieces of a range (64-byte for descriptor
 streams), at most 16 beats, issued only when the stream's landing buffer has
 room for the whole burst, so ``m_axi_rready`` is always high outside reset.

@@ -9,6 +9,7 @@ module nel_eng_seq_chk #(
     input logic                      bs_rq_valid,
     input logic                      bs_rq_ready,
     input logic [AXI_ADDR_WIDTH-1:0] bs_rq_addr,
+    input logic [              31:0] bs_rq_len,
     input logic                      sub_valid,
     input logic [AXI_ADDR_WIDTH-1:0] sub_start,
     input logic [AXI_ADDR_WIDTH-1:0] sub_end,
@@ -39,6 +40,10 @@ module nel_eng_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) bs_rq_valid && !bs_rq_ready |=> bs_rq_valid && $stable(
       bs_rq_addr
   ));
+
+  // The stream returns no beat for an empty range, so none is requested
+  a_bs_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) bs_rq_valid |-> bs_rq_len != 32'd0);
 
   a_rs_hold :
   assert property (@(posedge clk) disable iff (!rst_n) rs_valid && !rs_ready |=> rs_valid && $stable(
@@ -96,6 +101,7 @@ bind nel_eng_seq nel_eng_seq_chk #(
     .bs_rq_valid  (bs_rq_valid),
     .bs_rq_ready  (bs_rq_ready),
     .bs_rq_addr   (bs_rq_addr),
+    .bs_rq_len    (bs_rq_len),
     .sub_valid    (sub_valid),
     .sub_start    (sub_start),
     .sub_end      (sub_end),
@@ -112,6 +118,28 @@ bind nel_eng_seq nel_eng_seq_chk #(
     .own_rec_data (own_rec_data),
     .own_rec_last (own_rec_last),
     .own_rec_busy (own_rec_busy)
+);
+
+// Descriptor reader checkers
+
+module nel_eng_desc_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ds_rq_valid,
+    input logic [31:0] ds_rq_len
+);
+
+  // The stream returns no beat for an empty range, so none is requested
+  a_ds_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) ds_rq_valid |-> ds_rq_len != 32'd0);
+
+endmodule
+
+bind nel_eng_desc nel_eng_desc_chk u_nel_eng_desc_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ds_rq_valid(ds_rq_valid),
+    .ds_rq_len  (ds_rq_len)
 );
 
 // Record emission checkers

@@ -161,6 +161,7 @@ module nel_hdr_job #(
   reg seg_bad_reg, seg_bad_next;
   reg [7:0] seg_err_reg, seg_err_next;
   reg cut_unit_reg, cut_unit_next;
+  wire bs_empty = (bs_len_reg == 32'd0);
 
   // Unit end, registered at the port
   reg [AXI_ADDR_WIDTH-1:0] nu_end_reg;
@@ -201,7 +202,7 @@ module nel_hdr_job #(
   assign hdr_done_bytes = bs_len_reg;
   assign hdr_done_hdr_len = wr_bytes;
   assign hdr_done_seg_count = seg_count_reg;
-  assign rq_valid = (state_reg == J_REQ) && !fl_busy;
+  assign rq_valid = (state_reg == J_REQ) && !fl_busy && !bs_empty;
   assign rq_addr = bs_addr_reg;
   assign rq_len = bs_len_reg;
   assign fl_req = 1'b0;
@@ -307,7 +308,11 @@ module nel_hdr_job #(
       J_REQ: begin
         au_seen_next = 1'b0;
         au_err_next  = 1'b0;
-        if (rq_ready) begin
+        if (bs_empty) begin
+          // Read nothing for an empty job, since the stream returns no beat for it
+          au_seen_next = 1'b1;
+          state_next   = J_OPEN;
+        end else if (rq_ready) begin
           nal_start  = 1'b1;
           state_next = J_OPEN;
         end

@@ -1,5 +1,7 @@
 // Header path unit testbench
 `timescale 1ns / 1ps
+`include "nel_defs.vh"
+
 module tb;
 
   localparam AW = 40;
@@ -35,6 +37,7 @@ module tb;
 
   int reset_job = -1;
   bit from_reset = 0;
+  bit empty_job = 0;
   int passed = 0;
   int failed = 0;
   int seed = 1;
@@ -287,7 +290,11 @@ module tb;
       au_err  <= 1'b0;
     end else begin
       au_done <= 1'b0;
-      if (nal_start) begin
+      if (nal_start && empty_job) begin
+        // The read stream returns no beat for an empty range, so the access unit never ends
+        $error("empty job: bitstream read started");
+        failed++;
+      end else if (nal_start) begin
         started     = 1'b1;
         nal_idx     = job_nal_first[cur_job];
         nal_stop    = nal_idx + job_nal_count[cur_job];
@@ -391,6 +398,49 @@ module tb;
     rs_ready <= (backpressure == 0) || ($urandom_range(0, 3) != 0);
   end
 
+  // No requester offers an empty range
+  always @(posedge clk) begin
+    if (rst_n && rq_valid && (rq_len == 32'd0)) begin
+      $error("read request of length 0");
+      failed++;
+    end
+  end
+
+  // A job with no bitstream bytes completes with no slice segment and no bytes scanned
+  task automatic run_empty_job(logic [AW-1:0] addr);
+    int waited;
+    empty_job = 1'b1;
+    got_open  = 0;
+    got_close = 0;
+    @(posedge clk);
+    job_valid <= 1'b1;
+    job_bs_addr <= addr;
+    job_bs_len <= 32'd0;
+    job_slot <= 5'd31;
+    @(posedge clk iff job_ready);
+    job_valid <= 1'b0;
+    waited = 0;
+    while (!hdr_done_valid && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    if (waited >= 20000) begin
+      $error("empty job: no hdr_done in 20000 cycles");
+      failed++;
+    end else if (hdr_done_error != `NEL_ERR_HDR_NO_SLICE || hdr_done_slot != 5'd31 ||
+                 hdr_done_seg_count != 0 || hdr_done_bytes != 0 || !got_open || !got_close) begin
+      $error("empty job: error %02x slot %0d segments %0d bytes %0d open %0d close %0d",
+             hdr_done_error, hdr_done_slot, hdr_done_seg_count, hdr_done_bytes, got_open,
+             got_close);
+      failed++;
+    end else begin
+      passed++;
+      $display("empty job done: error %02x", hdr_done_error);
+    end
+    empty_job = 1'b0;
+  endtask
+
   // Compare one job
   task automatic check_job(int j);
     int e;
@@ -485,6 +535,15 @@ module tb;
       check_job(j);
       $display("job %0d done: error %02x, %0d segments, %0d bytes", j, hdr_done_error,
                hdr_done_seg_count, hdr_done_hdr_len);
+
+      // Put an empty job between the first two jobs
+      if (j == 0 && job_addr.size() > 1) begin
+        run_empty_job(job_addr[1]);
+        if (failed != 0) begin
+          $display("%0d passed, %0d failed", passed, failed);
+          $finish;
+        end
+      end
     end
     repeat (20) @(posedge clk);
     $display("%0d passed, %0d failed", passed, failed);
