@@ -1030,7 +1030,7 @@ module tb_eng_seq;
 
     // Pictures that start in the cycle after the CLOSE of the one before, with no pending picture
     segs = {mk(0, 0, 0, 6, -1, 70, 2), mk(6, 0, 0, 6, -1, 70, 1)};
-    run_case("pictures offered in the CLOSE cycle", 3, {}, 8'b0, 8'b0, 1'b1);
+    run_case("pictures offered in the CLOSE cycle", 3, .at_close(1'b1));
 
     repeat (20) @(posedge clk);
     $display("%0d passed, %0d failed", passed, failed);
