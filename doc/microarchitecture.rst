@@ -72,8 +72,12 @@ Dispatch: ``nel_sched`` to ``nel_eng``
 ``disp_seg_count``. ``disp_ready`` is high while the engine has its
 pending-dispatch register free, and it must not fall while the engine has
 no dispatch to take. The scheduler offers each ready picture to the
-lowest-numbered engine whose ``disp_ready`` is high and which has fewer
-than four jobs whose completion has not been written. ``eng_done_valid``
+lowest-numbered idle engine that can take it. An engine is idle when every
+picture dispatched to it has reported its end on ``eng_done_valid``, so it
+decodes nothing and holds no pending picture. When no engine is idle, the
+picture goes to the lowest-numbered engine whose ``disp_ready`` is high. In
+both cases the engine must have fewer than four jobs whose completion has
+not been written. ``eng_done_valid``
 (one cycle, never blocked) reports ``eng_done_slot``, ``eng_done_error``,
 ``eng_done_err_ctu``, ``eng_done_bins``, ``eng_done_cycles`` when the
 engine has issued the ``CLOSE`` of the picture's CTU section. The
@@ -103,6 +107,15 @@ stream number. Per stream:
    * - ``fl_req``, ``fl_busy``
      - out, in
      - ``fl_req`` (one cycle) drops the queued range and the rest of the current one; ``fl_busy`` stays high until every burst already issued on the stream has returned; ``rq_ready`` is low while ``fl_busy`` is high
+
+A range of zero bytes returns no beat and no ``rd_last``, so a requester
+must never wait for one. The header path requests nothing for a job whose
+``CMD_BS_LEN`` is 0 and ends its access unit at once, so the job completes
+with ``HDR_NO_SLICE``. The engines never request an empty range. The
+header path marks a slice segment bad when its slice data is empty, and a
+bad segment's bytes are not read. A descriptor range runs to the end of the
+header section, or 64 bytes past the end when the reader is already
+there.
 
 Bursts are 256-byte aligned pieces of a range (64-byte for descriptor
 streams), at most 16 beats, issued only when the stream's landing buffer has
@@ -2052,6 +2065,14 @@ bound checker asserts it. ``OPEN`` carries the record buffer fields from registe
 loaded when it enters the FIFO, and the next picture's ``OPEN`` waits until
 the previous ``CLOSE`` has left, which is also when ``eng_done_valid`` is
 raised.
+
+``eng_done_cycles`` counts the cycles in which ``eng_busy`` is high for the
+picture, from the cycle after the engine takes the picture (or after the
+previous picture's ``CLOSE`` for a pending one) to the cycle in which the
+``CLOSE`` enters the FIFO. The sequencer's counter has not yet counted that
+last cycle when ``CLOSE`` is taken, so the completion adds 1. On an engine
+that decodes only these pictures after ``CNT_CLEAR``, ``ENG_BUSY`` is
+therefore exactly the sum of their ``CPL_CYCLES``.
 
 The engine test (``make test_eng_model``) runs the whole engine against the
 reference model. Its testbench serves the descriptor and bitstream streams
