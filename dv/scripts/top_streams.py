@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Top-level test streams: natural, GOP, damaged, header error, rewrite, ring, aggregate, entry-point,
-record overflow, 4:2:2 and 4:4:4, transform-skip tool, persistent Rice and bypass alignment sets."""
+record overflow, short access unit, dispatch, 4:2:2 and 4:4:4, transform-skip tool, persistent Rice and bypass alignment sets."""
 import argparse
 import os
 import random
@@ -800,6 +800,53 @@ def make_startup(args):
     manifest = Manifest(args.model)
     for source, config, qp in STARTUP:
         name, units = natural_units(args.out, source, config, config[2], qp, args.frames)
+        manifest.add(os.path.join(args.out, name + ".bin"), units,
+                     ["%s_au%d" % (name, k) for k in range(len(units))])
+    manifest.write(args.manifest)
+
+
+# Access units of 0 to 5 bytes and the error that the interface specification gives each: no NAL
+# unit, or an access unit delimiter only (HDR_NO_SLICE), and a start code alone, a cut NAL unit
+# header or a slice segment NAL unit header without its slice header (HDR_TRUNC)
+SHORT_UNITS = (
+    (b"", 0x16),
+    (b"\x00", 0x16),
+    (b"\x46", 0x16),
+    (b"\x00\x00", 0x16),
+    (b"\x00\x00\x01", 0x18),
+    (b"\x00\x00\x01\x26", 0x18),
+    (b"\x00\x00\x01\x26\x01", 0x18),
+    (b"\x00\x00\x01\x46\x01", 0x16),
+    (b"", 0x16),
+)
+
+
+def make_short_units(args):
+    manifest = Manifest(args.model)
+    name, units = natural_units(args.out, "testsrc2", NATURAL[0], NATURAL[0][2], 37, 2)
+
+    # Follow each short unit with a good picture
+    sequence, names, wanted = [units[0]], [name + "_au0"], [ERRORS_OK]
+    for index, (unit, error) in enumerate(SHORT_UNITS):
+        sequence += [unit, units[1]]
+        names += ["short%d_len%d" % (index, len(unit)), "%s_au1_after%d" % (name, index)]
+        wanted += [{error}, ERRORS_OK]
+    manifest.add(os.path.join(args.out, "short_units.bin"), sequence, names, wanted, explicit=True)
+    manifest.write(args.manifest)
+
+
+# One-CTU pictures of 16x16 and one 208x120 picture of 64x64 CTBs, which keeps an engine busy
+# for about 32,000 cycles, for the dispatch and busy-cycle tests
+DISPATCH = (
+    (("16x16", "16x16", "ctu=16"), 37, 3),
+    (("208x120_ctb64", "208x120", "ctu=64"), 22, 1),
+)
+
+
+def make_dispatch(args):
+    manifest = Manifest(args.model)
+    for config, qp, frames in DISPATCH:
+        name, units = natural_units(args.out, "testsrc2", config, config[2], qp, frames)
         manifest.add(os.path.join(args.out, name + ".bin"), units,
                      ["%s_au%d" % (name, k) for k in range(len(units))])
     manifest.write(args.manifest)
@@ -2018,6 +2065,7 @@ def main():
                                         "entry_damaged_large", "entry_early_small",
                                         "entry_early_large", "entry_full_large",
                                         "header_errors", "overflow", "startup",
+                                        "short_units", "dispatch",
                                         "overrun_sweep", "natural_rext", "natural_rext_gop",
                                         "perf_rext", "large_rext", "aggregate_rext")
                         + tuple(REXT_SETS) + tuple(TS_SETS) + tuple(RICE_SETS) + tuple(ALIGN_SETS))
@@ -2075,6 +2123,10 @@ def main():
         make_startup(args)
     elif args.set == "overrun_sweep":
         make_overrun_sweep(args)
+    elif args.set == "short_units":
+        make_short_units(args)
+    elif args.set == "dispatch":
+        make_dispatch(args)
     elif args.set in REXT_SETS:
         REXT_SETS[args.set](args)
     elif args.set in TS_SETS:
