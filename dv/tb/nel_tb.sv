@@ -1208,6 +1208,306 @@ module nel_tb;
     end
   endtask
 
+  // Short access units: every job completes, within a cycle limit, and the block ends idle
+  task automatic test_short_units();
+    nel_job jobs[$];
+    logic [31:0] value;
+    bit pushed = 0;
+    load_jobs(jobs);
+    if (jobs.size() == 0) return;
+    fork
+      begin
+        driver.push_all(jobs);
+        pushed = 1;
+      end
+    join_none
+    foreach (jobs[i]) begin
+      nel_job one[$] = '{jobs[i]};
+      wait_status(32'h0001_0000, 32'h0001_0000, 50000, $sformatf(
+                  "completion of %s (CMD_BS_LEN %0d)", jobs[i].name, jobs[i].bs_len), value);
+      driver.collect(one);
+      check(jobs[i].got_bytes == jobs[i].bs_len, $sformatf(
+            "%s: CPL_BYTES %0d, CMD_BS_LEN %0d", jobs[i].name, jobs[i].got_bytes, jobs[i].bs_len));
+      if (jobs[i].bs_len <= 5)
+        $display("test short_units: %0d-byte access unit completes with %h on engine %0d",
+                 jobs[i].bs_len, jobs[i].got_error, jobs[i].got_engine);
+    end
+    wait (pushed);
+    wait_status(32'h0F03_3F3F, 32'h0, 20000, "block idle after the last job", value);
+    $display("test short_units: %0d jobs and %0d record words compared", board.compared_jobs,
+             board.compared_words);
+  endtask
+
+  // Jobs of the dispatch checks in submission order, and the checks decided by them
+  nel_job dispatched[$];
+  int unsigned dispatch_decided;
+  int unsigned dispatch_open;
+
+  // Hold the engine of job k to the dispatch rule. The engines' state at its dispatch is bounded
+  // from the ports: a job whose completion was read before the push had ended, and a job that
+  // cannot have ended before the latest cycle of the dispatch was still on its engine. That
+  // latest cycle is the first read of the job's record buffer, or its completion less its busy
+  // cycles. Every state between those bounds is tried, and the engine must be one that the rule
+  // picks in some state. Room is not followed, because no engine holds four jobs here.
+  function automatic void check_dispatch(int unsigned k);
+    nel_job job = dispatched[k];
+    longint unsigned latest = job.done_cycle - job.got_cycles + 1;
+    longint unsigned end_low[$];
+    int unsigned on_engine[NUM_ENGINES][$];
+    int unsigned low[NUM_ENGINES], high[NUM_ENGINES], pick[NUM_ENGINES];
+    bit allowed[NUM_ENGINES];
+    bit open = 0;
+    int unsigned choices = 0;
+    string listed = "";
+    if (job.got_engine >= NUM_ENGINES) return;
+    if (mem.read_first[job.region] != 0 && mem.read_first[job.region] < latest)
+      latest = mem.read_first[job.region];
+
+    // Bound the end of every earlier job from its push and busy cycles
+    for (int unsigned j = 0; j < k; j++) begin
+      longint unsigned start = dispatched[j].push_cycle;
+      int unsigned e = dispatched[j].got_engine;
+      end_low.push_back(0);
+      if (e >= NUM_ENGINES) continue;
+      if (on_engine[e].size() > 0 && end_low[on_engine[e][$]] > start)
+        start = end_low[on_engine[e][$]];
+      end_low[j] = start + dispatched[j].got_cycles - 2;
+      on_engine[e].push_back(j);
+    end
+
+    // Bound the jobs still on each engine, which end in their order
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      int unsigned first_running = on_engine[e].size();
+      int unsigned after_ended = 0;
+      for (int unsigned i = 0; i < on_engine[e].size(); i++) begin
+        int unsigned j = on_engine[e][i];
+        if (dispatched[j].done_cycle <= job.push_cycle) after_ended = i + 1;
+        if (end_low[j] > latest && first_running == on_engine[e].size()) first_running = i;
+      end
+      check(after_ended <= first_running, $sformatf(
+            "%s: engine %0d order of ends consistent with the ports", job.name, e));
+      low[e]  = on_engine[e].size() - first_running;
+      high[e] = on_engine[e].size() - (after_ended > first_running ? first_running : after_ended);
+      pick[e] = low[e];
+    end
+
+    // Try every state: the lowest idle engine, else the lowest without a pending picture
+    forever begin
+      int chosen = -1;
+      bit valid = 1;
+      for (int e = 0; e < NUM_ENGINES; e++) if (pick[e] > 2) valid = 0;
+      if (valid) begin
+        for (int e = NUM_ENGINES - 1; e >= 0; e--) if (pick[e] == 0) chosen = e;
+        if (chosen < 0) for (int e = NUM_ENGINES - 1; e >= 0; e--) if (pick[e] == 1) chosen = e;
+        if (chosen < 0) open = 1;
+        else allowed[chosen] = 1;
+      end
+      begin
+        int e = 0;
+        while (e < NUM_ENGINES && pick[e] == high[e]) begin
+          pick[e] = low[e];
+          e++;
+        end
+        if (e == NUM_ENGINES) break;
+        pick[e]++;
+      end
+    end
+    for (int e = 0; e < NUM_ENGINES; e++)
+      if (allowed[e]) begin
+        choices++;
+        listed = {listed, $sformatf(" %0d", e)};
+      end
+    if (open) begin
+      dispatch_open++;
+      $display("dispatch: %s on engine %0d, a state without a free engine leaves it open",
+               job.name, job.got_engine);
+      return;
+    end
+    if (choices == 1) dispatch_decided++;
+    $display("dispatch: %s on engine %0d, rule allows%s", job.name, job.got_engine, listed);
+    check(allowed[job.got_engine], $sformatf(
+          "%s: dispatched to engine %0d, the rule allows%s", job.name, job.got_engine, listed));
+  endfunction
+
+  // Run jobs with the read tracking on and hold each completion to the dispatch rule
+  task automatic run_dispatched(nel_job jobs[$]);
+    mem.track_reads = 1;
+    driver.run(jobs);
+    foreach (jobs[i]) begin
+      dispatched.push_back(jobs[i]);
+      check_dispatch(dispatched.size() - 1);
+    end
+  endtask
+
+  // Copies of one job, each with its own record buffer and tag
+  function automatic void copy_jobs(nel_job job, int unsigned count, ref nel_job jobs[$]);
+    for (int unsigned i = 0; i < count; i++) begin
+      jobs.push_back(job.copy());
+      jobs[$].name = $sformatf("%s_copy%0d", job.name, dispatched.size() + i);
+      streams.place(jobs[$]);
+    end
+  endfunction
+
+  // Dispatch: one, two, four and eight long pictures pushed together on an idle block
+  task automatic test_dispatch();
+    nel_job jobs[$];
+    nel_job long_job;
+    int unsigned counts[4] = '{1, 2, 4, 8};
+    real limits[4] = '{0.0, 1.5, 1.5, 2.5};
+    longint unsigned alone = 0;
+    load_jobs(jobs);
+    foreach (jobs[i]) if (jobs[i].block == 1) long_job = jobs[i];
+    check(long_job != null, "dispatch test has a long picture");
+    if (long_job == null) return;
+    foreach (counts[c]) begin
+      nel_job set[$];
+      longint unsigned start = mem.cycle;
+      longint unsigned span;
+      copy_jobs(long_job, counts[c], set);
+      $display("test dispatch: %0d pictures pushed together", counts[c]);
+      run_dispatched(set);
+      span = set[$].done_cycle - start;
+
+      // Pictures of an idle block go to engines 0 up, then pending to engines 0 up
+      foreach (set[i])
+        if (i < 2 * NUM_ENGINES)
+          check(set[i].got_engine == i % NUM_ENGINES, $sformatf(
+                "picture %0d of %0d pushed together on engine %0d, decoded by %0d", i + 1,
+                counts[c], i % NUM_ENGINES, set[i].got_engine));
+      if (c == 0) begin
+        alone = span;
+        $display("test dispatch: one picture in %0d cycles, busy %0d", span, set[0].got_cycles);
+      end else begin
+        $display("test dispatch: %0d pictures in %0d cycles, %.2f times one picture, limit %.2f",
+                 counts[c], span, real'(span) / real'(alone), limits[c]);
+        check(real'(span) < limits[c] * real'(alone), $sformatf(
+              "%0d pictures pushed together finish in %0d cycles, one picture in %0d", counts[c],
+              span, alone));
+      end
+    end
+    $display("test dispatch: %0d engines checked against the rule, %0d decided, %0d open",
+             dispatched.size(), dispatch_decided, dispatch_open);
+    check(dispatch_decided > 0, "the ports decided the engine of some pictures");
+  endtask
+
+  // Compare each engine's busy counter with the busy cycles of its completions
+  task automatic check_busy_sums(nel_job jobs[$], string phase);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      logic [31:0] busy;
+      longint unsigned sum = 0;
+      int unsigned pictures = 0;
+      foreach (jobs[i])
+        if (jobs[i].got_engine == e) begin
+          sum += jobs[i].got_cycles;
+          pictures++;
+        end
+      regs.read(eng_reg(e, ENG_BUSY), busy);
+      $display("test busy_count: %s engine %0d ENG_BUSY %0d, CPL_CYCLES %0d over %0d pictures",
+               phase, e, busy, sum, pictures);
+      check(busy == sum, $sformatf("%s: engine %0d ENG_BUSY %0d equals its CPL_CYCLES %0d", phase,
+                                   e, busy, sum));
+    end
+  endtask
+
+  // Engines that decoded a job of the list from one block
+  function automatic int unsigned engines_of(nel_job jobs[$], int unsigned block);
+    bit [15:0] used = 0;
+    foreach (jobs[i])
+      if (jobs[i].block == block && jobs[i].got_engine < 16) used[jobs[i].got_engine] = 1;
+    return $countones(used);
+  endfunction
+
+  // Busy counters: one-CTU pictures one at a time and back to back, on every engine
+  task automatic test_busy_count();
+    nel_job jobs[$];
+    nel_job short_jobs[$];
+    nel_job long_job;
+    nel_job serial[$];
+    nel_job together[$];
+    logic [31:0] value;
+    load_jobs(jobs);
+    foreach (jobs[i]) begin
+      if (jobs[i].block == 0) short_jobs.push_back(jobs[i]);
+      else long_job = jobs[i];
+    end
+    check(short_jobs.size() == 3 && long_job != null,
+          "busy test has three short pictures and a long one");
+    if (short_jobs.size() != 3 || long_job == null) return;
+    mem.track_reads = 1;
+
+    if (NUM_ENGINES == 1) begin
+      // Push each picture after the previous one completed
+      $display("test busy_count: one at a time");
+      foreach (short_jobs[i]) begin
+        nel_job one[$] = '{short_jobs[i]};
+        driver.run(one);
+      end
+      check_busy_sums(short_jobs, "one at a time");
+
+      // Push them back to back, so the later ones wait as pending pictures
+      regs.write(REG_CNT_CLEAR, 32'h1);
+      foreach (short_jobs[i]) begin
+        together.push_back(short_jobs[i].copy());
+        streams.place(together[$]);
+      end
+      $display("test busy_count: back to back");
+      driver.run(together);
+      check_busy_sums(together, "back to back");
+      return;
+    end
+
+    // Keep the lower engines busy with long pictures, so each engine in turn takes the short
+    // pictures, spaced so that each ends before the next is pushed
+    foreach (short_jobs[i]) serial.push_back(short_jobs[i]);
+    for (int e = 1; e < NUM_ENGINES; e++) begin
+      copy_jobs(long_job, 1, serial);
+      foreach (short_jobs[i]) begin
+        serial.push_back(short_jobs[i].copy());
+        streams.place(serial[$]);
+      end
+    end
+    $display("test busy_count: %0d pictures one at a time, with long pictures on the lower engines",
+             serial.size());
+    begin
+      bit pushed = 0;
+      fork
+        begin
+          foreach (serial[i]) begin
+            serial[i].push_cycle = mem.cycle;
+            regs.push_job(serial[i]);
+            last_progress = mem.cycle;
+            repeat (serial[i].block == 0 ? 2500 : 1500) @(posedge clk);
+          end
+          pushed = 1;
+        end
+      join_none
+      driver.collect(serial);
+      wait (pushed);
+    end
+    foreach (serial[i]) begin
+      dispatched.push_back(serial[i]);
+      check_dispatch(dispatched.size() - 1);
+    end
+    check_busy_sums(serial, "one at a time");
+    check(engines_of(serial, 0) == NUM_ENGINES, $sformatf(
+          "every engine decoded short pictures one at a time, %0d did", engines_of(serial, 0)));
+
+    // Fill every engine with a long picture, then give each a short pending picture
+    wait_status(32'h0F03_3F3F, 32'h0, 20000, "block idle", value);
+    regs.write(REG_CNT_CLEAR, 32'h1);
+    copy_jobs(long_job, NUM_ENGINES, together);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      together.push_back(short_jobs[e % 3].copy());
+      streams.place(together[$]);
+    end
+    $display("test busy_count: %0d long pictures, then %0d short ones pending", NUM_ENGINES,
+             NUM_ENGINES);
+    run_dispatched(together);
+    check_busy_sums(together, "back to back");
+    check(engines_of(together, 0) == NUM_ENGINES, $sformatf(
+          "every engine decoded a pending short picture, %0d did", engines_of(together, 0)));
+  endtask
+
   initial begin
     rst_n = 1'b0;
     mem = new(axi);
@@ -1258,6 +1558,9 @@ module nel_tb;
       "aggregate": test_aggregate();
       "selfcheck": test_selfcheck();
       "startup": test_startup();
+      "short_units": test_short_units();
+      "dispatch": test_dispatch();
+      "busy_count": test_busy_count();
       "all": begin
         test_registers();
         test_queues();

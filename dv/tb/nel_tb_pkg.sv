@@ -186,6 +186,11 @@ package nel_tb_pkg;
     int unsigned            got_error;
     bit                     completion_match;
 
+    // Engine, busy cycles and bytes of the completion, kept by the job driver
+    int unsigned            got_engine;
+    int unsigned            got_cycles;
+    int unsigned            got_bytes;
+
     function nel_job copy();
       nel_job other = new();
       other.bs_addr = bs_addr;
@@ -256,6 +261,10 @@ package nel_tb_pkg;
     longint unsigned                           allow_first               [      $];
     longint unsigned                           allow_last                [      $];
 
+    // Cycle of the first read burst into each record buffer, kept only when asked
+    bit                                        track_reads;
+    longint unsigned                           read_first                [      $];
+
     // Pending read bursts per ID
     longint unsigned                           rd_addr                   [NUM_IDS] [$];
     int unsigned                               rd_beats                  [NUM_IDS] [$];
@@ -305,6 +314,7 @@ package nel_tb_pkg;
       allow_hi.push_back(hi);
       allow_first.push_back(0);
       allow_last.push_back(0);
+      read_first.push_back(0);
       return allow_lo.size() - 1;
     endfunction
 
@@ -490,6 +500,10 @@ package nel_tb_pkg;
               vif.arlen + 1,
               rd_err[id][$] ? " error" : ""
           );
+        if (track_reads) begin
+          int region = find_region(lo);
+          if (region >= 0 && read_first[region] == 0) read_first[region] = cycle;
+        end
         rd_addr[id].push_back(lo);
         rd_beats[id].push_back(vif.arlen + 1);
         rd_first_beats[id].push_back(vif.arlen + 1);
@@ -1696,6 +1710,9 @@ package nel_tb_pkg;
       foreach (jobs[i]) begin
         pop(done);
         jobs[i].done_cycle = mem.cycle;
+        jobs[i].got_engine = done.engine;
+        jobs[i].got_cycles = done.cycles;
+        jobs[i].got_bytes = done.bytes;
         board.compare(jobs[i], done);
         if (!jobs[i].read_error && done.error == 0) begin
           total_bins += done.bin_count;

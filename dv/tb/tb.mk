@@ -314,6 +314,16 @@ TOP_TABLE += \
   random_read_ahead_abort:small:random:random_cases:+RANDOM_FILE=$(TB_STREAMS)/random_cases/bs9245.bin;+RANDOM_COUNT=1;+RANDOM_SEED=9245;+RANDOM_INTER=1;+RANDOM_DAMAGE=100;+RANDOM_BS_READ_ERRORS=50
 TOP_TESTS += random_read_ahead_abort
 
+# Access units of 0 to 5 bytes between good pictures, on both builds; the pictures that keep an
+# engine busy, pushed together on the large build to check which engine takes each; and the busy
+# counters against the completions' busy cycles, with pictures pushed one at a time and back to back
+TOP_TABLE += \
+  short_units:small:short_units:short_units:+WATCHDOG=100000 \
+  short_units_large:large:short_units:short_units:+WATCHDOG=100000 \
+  dispatch_large:large:dispatch:dispatch:+READ_LATENCY=200;+READ_JITTER=0;+NO_BACKPRESSURE \
+  busy_count:small:busy_count:dispatch:+READ_LATENCY=50;+READ_JITTER=0;+NO_BACKPRESSURE \
+  busy_count_large:large:busy_count:dispatch:+READ_LATENCY=50;+READ_JITTER=0;+NO_BACKPRESSURE
+
 # Run one test in the simulator: name
 top_run = mkdir -p $(TB_LOGS) && \
   $(call top_stream_check,$(1),rm -rf $(call top_stream_dir,$(1)) && mkdir -p $(call top_stream_dir,$(1)) &&) \
@@ -435,7 +445,8 @@ cov_top: $(TOP_COV_DIR)/Vnel_tb $(foreach t,$(TOP_COV_TESTS),$(call top_manifest
 	exit $$failed
 
 # The coverage build is the small one
-TOP_COV_TESTS := $(filter-out random_large ts_tools_large rice_tools_large align_tools_large,$(TOP_COV_TESTS))
+TOP_COV_TESTS := $(filter-out random_large ts_tools_large rice_tools_large align_tools_large short_units_large \
+                   dispatch_large busy_count_large,$(TOP_COV_TESTS))
 
 # Make the stream sets of test_top with the other shared test inputs, so that make -j test_prereqs
 # makes them side by side instead of test_top making them one after another
