@@ -1064,6 +1064,40 @@ although both hold.
 counts them, fails on one outside a residual block or in a picture whose
 record has bit 45 clear, and fails a replay that meets none.
 
+Dispatch, busy-cycle and short access unit tests
+================================================
+
+These top-level tests check three rules of the interface specification
+that no stream set reaches by itself. Their inputs are made by
+``dv/scripts/top_streams.py`` (sets ``short_units`` and ``dispatch``), and
+every completion and record is also compared with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - what it checks
+   * - ``short_units``, ``short_units_large``
+     - small, large
+     - a job completes for every access unit, however short: units of 0 to
+       5 bytes between good pictures complete with ``HDR_NO_SLICE`` or
+       ``HDR_TRUNC``, engine 15 and zero bins and cycles, each within
+       50,000 cycles, the good picture after each decodes, and the block is
+       idle at the end
+   * - ``dispatch_large``
+     - large
+     - one, two, four and eight copies of a picture of about 22,000 busy
+       cycles pushed together on an idle block go to engines 0 to 3 and
+       then pending to engines 0 to 3, every completion agrees with the
+       dispatch rule (``dv/tb/README.rst``), and two and four pictures
+       finish in under 1.5 times one picture's time
+   * - ``busy_count``, ``busy_count_large``
+     - small, large
+     - ``ENG_BUSY`` of every engine equals the sum of ``CPL_CYCLES`` of its
+       pictures, for one-CTU pictures pushed one at a time and back to back
+       behind a decoding picture, on every engine of the large build
+
 Reference model checks
 ======================
 
