@@ -323,11 +323,7 @@ TOP_TABLE += \
   dispatch_large:large:dispatch:dispatch:+READ_LATENCY=200;+READ_JITTER=0;+NO_BACKPRESSURE \
   busy_count:small:busy_count:dispatch:+READ_LATENCY=50;+READ_JITTER=0;+NO_BACKPRESSURE \
   busy_count_large:large:busy_count:dispatch:+READ_LATENCY=50;+READ_JITTER=0;+NO_BACKPRESSURE
-TOP_TESTS += busy_count
-
-# A job with CMD_BS_LEN 0 never completes, and the engine that takes a picture is not always the
-# lowest idle one, which busy_count_large also needs to reach every engine
-TOP_KNOWN += short_units short_units_large dispatch_large busy_count_large
+TOP_TESTS += short_units short_units_large dispatch_large busy_count busy_count_large
 
 # Run one test in the simulator: name
 top_run = mkdir -p $(TB_LOGS) && \
