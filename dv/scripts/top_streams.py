@@ -972,38 +972,43 @@ class AccessUnit:
         raise SystemExit("top_streams: no %s in NAL unit %s" % (name, kind))
 
     def edited(self, edits):
-        """The access unit with edits applied: {kind: [(first element, last element, bits)]}.
+        """The access unit with edits applied: {kind: [(first element, last element, bits)]}."""
+        return edit_nals(self.data, self.nals, self.traces,
+                         dict((self.index_of(kind), changes) for kind, changes in edits.items()))
 
-        The bits replace the elements from the first to the last, both included. A slice segment
-        header is padded to its byte alignment again, so the slice data keeps its bytes."""
-        data = self.data
-        for index in sorted((self.index_of(kind) for kind in edits), reverse=True):
-            kind = [k for k in edits if self.index_of(k) == index][0]
-            nal = self.nals[index]
-            elements = self.traces[index]
-            positions = [position for position, _, _ in elements]
-            names = [name for _, name, _ in elements]
-            bits = "".join(format(byte, "08b") for byte in unescape(data[nal["payload"]:nal["end"]]))
-            tail = ""
-            if kind == "slice":
-                align = positions[names.index("alignment_bit_equal_to_one")]
-                tail = bits[(align + 8) // 8 * 8:]
-                bits = bits[:align]
-            for first, last, new in sorted(edits[kind], key=lambda e: -positions[names.index(e[0])]):
-                start = positions[names.index(first)]
-                stop_index = names.index(last) + 1
-                stop = positions[stop_index] if stop_index < len(positions) else start + 1
-                if stop_index == len(positions) and elements[-1][2] not in (0, 1):
-                    raise SystemExit("top_streams: last element %s is not a flag" % last)
-                bits = bits[:start] + new + bits[stop:]
-            if kind == "slice":
-                bits += "1"
-                bits += "0" * (-len(bits) % 8) + tail
-            bits = bits.rstrip("0")
-            bits += "0" * (-len(bits) % 8)
-            rbsp = bytes(int(bits[k:k + 8], 2) for k in range(0, len(bits), 8))
-            data = data[:nal["payload"]] + escape(rbsp) + data[nal["end"]:]
-        return data
+
+def edit_nals(data, nals, traces, edits):
+    """A stream with edits applied: {NAL unit index: [(first element, last element, bits)]}.
+
+    The bits replace the elements from the first to the last, both included. A slice segment
+    header is padded to its byte alignment again, so the slice data keeps its bytes."""
+    for index in sorted(edits, reverse=True):
+        nal = nals[index]
+        elements = traces[index]
+        positions = [position for position, _, _ in elements]
+        names = [name for _, name, _ in elements]
+        bits = "".join(format(byte, "08b") for byte in unescape(data[nal["payload"]:nal["end"]]))
+        tail = ""
+        is_slice = nal["type"] in VCL_TYPES
+        if is_slice:
+            align = positions[names.index("alignment_bit_equal_to_one")]
+            tail = bits[(align + 8) // 8 * 8:]
+            bits = bits[:align]
+        for first, last, new in sorted(edits[index], key=lambda e: -positions[names.index(e[0])]):
+            start = positions[names.index(first)]
+            stop_index = names.index(last) + 1
+            stop = positions[stop_index] if stop_index < len(positions) else start + 1
+            if stop_index == len(positions) and elements[-1][2] not in (0, 1):
+                raise SystemExit("top_streams: last element %s is not a flag" % last)
+            bits = bits[:start] + new + bits[stop:]
+        if is_slice:
+            bits += "1"
+            bits += "0" * (-len(bits) % 8) + tail
+        bits = bits.rstrip("0")
+        bits += "0" * (-len(bits) % 8)
+        rbsp = bytes(int(bits[k:k + 8], 2) for k in range(0, len(bits), 8))
+        data = data[:nal["payload"]] + escape(rbsp) + data[nal["end"]:]
+    return data
 
 
 def sps_extension(flags=(0,) * 9, scc=False, extra=None, range_extension=True, multilayer=False):
