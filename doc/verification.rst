@@ -342,6 +342,29 @@ with the model, which scales ``SaoOffsetVal`` by ``log2_sao_offset_scale_luma``
 or ``log2_sao_offset_scale_chroma`` (0 here), as H.265 7.4.9.3.2 does and
 as the interface specification states.
 
+Parameter-set slot and slice check tests
+========================================
+
+The top-level tests ``ps_slots`` (small and large build) and
+``slice_checks`` (small build) build their access units from streams of
+the model's encoder, rewriting header elements with the function that
+edits the ``rext_headers`` units. ``ps_slots`` rewrites the SPS and PPS
+ids so that each picture names a set written in an earlier job, after sets
+of other ids, the same id written again, and sets that fail their checks.
+The slot rule of the interface specification gives the expected codes: a
+picture that names a kept set decodes, one that names the failed set
+completes with ``HDR_PARAM``, and one that names a slot never written with
+``HDR_NO_SPS`` or ``HDR_NO_PPS``. ``slice_checks`` makes one slice segment
+bad with ``NumPicTotalCurr`` equal to 0 in a P or B slice, or with a chroma
+QP offset out of range alone or added to the PPS offset, and keeps two
+pictures with every offset and sum at the limits of -12 and 12. The script
+stops unless the model reports ``HDR_SLICE`` at the first CTU of the bad
+segment. ffmpeg decodes both unedited encoder streams without a message
+and its ``trace_headers`` output matches the model's headers. The edited
+streams are illegal, or change the active SPS at a picture that is not an
+IRAP picture, so only the model checks them. ``dv/tb/README.rst`` lists
+the cases.
+
 4:2:2 and 4:4:4 tests
 =====================
 

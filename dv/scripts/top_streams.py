@@ -796,6 +796,239 @@ def make_header_errors(args):
     manifest.write(args.manifest)
 
 
+class EncodedStream:
+    """A stream of the model's encoder whose NAL units can be taken one by one and rewritten."""
+
+    def __init__(self, args, name, options):
+        self.path = os.path.join(args.out, name + ".hevc")
+        log("encoding %s: %s" % (name, options))
+        subprocess.run([args.model, "encode"] + options.split() + ["-o", self.path], check=True,
+                       stdout=subprocess.DEVNULL)
+
+        # Check the unedited stream with ffmpeg and its header trace; the edits are checked
+        # against the model only, because most of them are illegal
+        check_legal(self.path)
+        subprocess.run([sys.executable, os.path.join(os.path.dirname(__file__), "hdr_compare.py"),
+                        "--model", args.model, self.path], check=True, stdout=subprocess.DEVNULL)
+        with open(self.path, "rb") as handle:
+            self.data = handle.read()
+        self.nals = nal_units(self.data)
+        self.traces = header_trace(args.model, self.path)
+        if len(self.traces) != len(self.nals):
+            raise SystemExit("top_streams: %s: header trace has %d NAL units, stream %d"
+                             % (self.path, len(self.traces), len(self.nals)))
+
+        # Group the slice segments into pictures at each first_slice_segment_in_pic_flag
+        self.pictures = []
+        for index, nal in enumerate(self.nals):
+            if nal["type"] in VCL_TYPES:
+                if self.value(index, "first_slice_segment_in_pic_flag"):
+                    self.pictures.append([])
+                self.pictures[-1].append(index)
+
+    def index_of(self, kind):
+        return [index for index, nal in enumerate(self.nals) if nal["type"] == kind][0]
+
+    def value(self, index, name):
+        for _, element, value in self.traces[index]:
+            if element == name:
+                return value
+        return None
+
+    def unit(self, index, changes=()):
+        """Bytes of one NAL unit with its start code, with changes applied."""
+        nal = self.nals[index]
+        data = edit_nals(self.data, self.nals, self.traces, {index: list(changes)}) if changes else self.data
+        return data[nal["zero"]:nal["end"] + len(data) - len(self.data)]
+
+    def sps(self, sps_id, changes=()):
+        element = ("sps_seq_parameter_set_id", "sps_seq_parameter_set_id", ue_bits(sps_id))
+        return self.unit(self.index_of(33), (element,) + tuple(changes))
+
+    def pps(self, pps_id, sps_id, changes=()):
+        elements = (("pps_pic_parameter_set_id", "pps_pic_parameter_set_id", ue_bits(pps_id)),
+                    ("pps_seq_parameter_set_id", "pps_seq_parameter_set_id", ue_bits(sps_id)))
+        return self.unit(self.index_of(34), elements + tuple(changes))
+
+    def picture(self, picture, pps_id, segment_changes=None):
+        """Slice segments of one picture under a PPS id, with changes per segment."""
+        units = b""
+        for segment, index in enumerate(self.pictures[picture]):
+            changes = (segment_changes or {}).get(segment, ())
+            if pps_id is not None:
+                changes = (("slice_pic_parameter_set_id", "slice_pic_parameter_set_id",
+                            ue_bits(pps_id)),) + tuple(changes)
+            units += self.unit(index, changes)
+        return units
+
+
+# Parameter-set slots: intra pictures of four slice segments (I0, I1, D2, I3 at tile-scan addresses
+# 0, 8, 12 and 20), and pictures of a second stream with another picture size and set content
+SLOT_STREAM_A = ("--seed 71 --width 128 --height 64 --ctb 16 --dep-slices --segments 0,8,12d,20 "
+                 "--frames 20")
+SLOT_STREAM_B = "--seed 73 --width 96 --height 48 --ctb 16 --slices 2 --frames 3"
+HDR_NO_SPS = 0x12
+HDR_NO_PPS = 0x13
+
+
+def make_ps_slots(args):
+    a = EncodedStream(args, "ps_slots_a", SLOT_STREAM_A)
+    b = EncodedStream(args, "ps_slots_b", SLOT_STREAM_B)
+    vps = a.unit(a.index_of(32))
+
+    # Sets that fail their checks after the id: a bit depth of 17 and init_qp_minus26 of -51
+    bad_sps = (("bit_depth_luma_minus8", "bit_depth_luma_minus8", ue_bits(9)),)
+    bad_pps = (("init_qp_minus26", "init_qp_minus26", se_bits(-51)),)
+
+    # Job name, access unit, wanted errors; each case names a slot written before the last set
+    jobs = []
+    picture = iter(range(len(a.pictures)))
+
+    def job(name, sets, pps_id, errors=ERRORS_OK, stream=a, number=None):
+        number = next(picture) if number is None else number
+        jobs.append(("ps_slots_%s" % name, sets + stream.picture(number, pps_id), errors))
+
+    job("first", vps + a.sps(0) + a.pps(5, 0), 5)
+    job("pps_new_id_after", a.pps(9, 0), 5)
+    job("pps_lower_id_after", a.pps(2, 0), 9)
+    job("pps_old_id_rewritten", a.pps(5, 0), 2)
+    job("pps_same_id_rewritten", a.pps(5, 0), 5)
+    job("pps_failed_between", a.pps(9, 0, bad_pps), 5)
+    job("pps_failed_slot", b"", 9, {HDR_PARAM})
+    job("pps_id_out_of_range_between", a.pps(70, 0), 2)
+    job("sps_new_id_after", a.sps(3), 5)
+    job("sps_new_pps_new_id", a.sps(1) + a.pps(7, 3), 7)
+    job("sps_old_id_rewritten", a.sps(0), 7)
+    job("sps_failed_between", a.sps(6, bad_sps), 5)
+    job("sps_failed_slot", a.pps(8, 6), 8, {HDR_PARAM})
+    job("sps_id_out_of_range_between", a.sps(16), 7)
+    job("two_sps_two_pps", a.sps(1) + a.pps(6, 1) + a.sps(12) + a.pps(60, 12), 5)
+    job("sps_never_written", a.pps(11, 13), 11, {HDR_NO_SPS})
+    job("pps_never_written", b"", 12, {HDR_NO_PPS})
+
+    # A second stream that shares the block, its pictures alternating with the first stream's
+    job("other_stream_first", b.sps(4) + b.pps(20, 4), 20, stream=b, number=0)
+    job("after_other_stream", b"", 6)
+    job("other_stream_second", b"", 20, stream=b, number=1)
+    job("after_other_stream_pps60", b"", 60)
+    job("other_stream_third", b"", 20, stream=b, number=2)
+    job("last", b"", 5)
+
+    names = [name for name, _, _ in jobs]
+    log("ps_slots: %d jobs, %d pictures of the first stream" % (len(jobs), len(a.pictures)))
+    manifest = Manifest(args.model)
+    manifest.add(os.path.join(args.out, "ps_slots.bin"), [unit for _, unit, _ in jobs], names,
+                 [errors for _, _, errors in jobs], explicit=True)
+    manifest.write(args.manifest)
+
+
+# Slice segment checks: pictures of four slice segments (I0, I1, D2, I3 as in the slot stream) with
+# P and B slices whose short-term sets are coded in the slice segment headers
+SLICE_CHECK_STREAM = ("--seed 71 --width 128 --height 64 --ctb 16 --dep-slices --segments 0,8,12d,20 "
+                      "--inter --frames 8")
+
+
+def make_slice_checks(args):
+    stream = EncodedStream(args, "slice_checks", SLICE_CHECK_STREAM)
+    sets = stream.unit(stream.index_of(33)) + stream.unit(stream.index_of(34))
+    pps = stream.index_of(34)
+    if stream.value(pps, "pps_slice_chroma_qp_offsets_present_flag") != 0:
+        raise SystemExit("top_streams: slice_checks needs a PPS without slice chroma QP offsets")
+
+    def segments(number):
+        return stream.pictures[number]
+
+    def address(index):
+        return stream.value(index, "slice_segment_address") or 0
+
+    def unused_references(index):
+        """Changes that clear every used_by_curr_pic flag of a short-term set in the header."""
+        names = [name for _, name, _ in stream.traces[index]]
+        if (stream.value(index, "short_term_ref_pic_set_sps_flag") != 0
+                or stream.value(index, "inter_ref_pic_set_prediction_flag")
+                or stream.value(index, "num_long_term_pics")):
+            return None
+        used = [name for name in names if name.startswith(("used_by_curr_pic_s0_flag",
+                                                           "used_by_curr_pic_s1_flag"))]
+        if not any(stream.value(index, name) for name in used):
+            return None
+        return [(name, name, "0") for name in used]
+
+    def find(slice_type, segment):
+        """First picture whose segment is an independent slice of the type with a coded set."""
+        for number in range(1, len(stream.pictures)):
+            if segment < len(segments(number)):
+                index = segments(number)[segment]
+                if (stream.value(index, "dependent_slice_segment_flag") != 1
+                        and stream.value(index, "slice_type") == slice_type
+                        and unused_references(index)):
+                    return number
+        raise SystemExit("top_streams: slice_checks has no slice of type %d at segment %d"
+                         % (slice_type, segment))
+
+    def chroma(number, pps_offsets, slice_offsets):
+        """Picture under a PPS with chroma offsets and slice offsets per independent segment."""
+        cb, cr = pps_offsets
+        edited = stream.unit(pps, (("pps_cb_qp_offset", "pps_slice_chroma_qp_offsets_present_flag",
+                                     se_bits(cb) + se_bits(cr) + "1"),))
+        changes = {}
+        for segment, index in enumerate(segments(number)):
+            if stream.value(index, "dependent_slice_segment_flag") == 1:
+                continue
+            delta = stream.value(index, "slice_qp_delta")
+            slice_cb, slice_cr = slice_offsets.get(segment, (0, 0))
+            changes[segment] = (("slice_qp_delta", "slice_qp_delta",
+                                 se_bits(delta) + se_bits(slice_cb) + se_bits(slice_cr)),)
+        return stream.unit(stream.index_of(33)) + edited + stream.picture(number, None, changes)
+
+    def zero_total(number, segment):
+        index = segments(number)[segment]
+        return sets + stream.picture(number, None, {segment: unused_references(index)})
+
+    # Case name, picture, access unit, bad segment (None when accepted); each case is followed by a
+    # good picture
+    p_second = find(1, 1)
+    b_picture = find(0, 3)
+    p_first = find(1, 0)
+    log("slice_checks: P slice at segment 1 of picture %d, B slice at segment 3 of picture %d, "
+        "P slice at segment 0 of picture %d" % (p_second, b_picture, p_first))
+    cases = (
+        ("p_total_curr_zero", p_second, zero_total(p_second, 1), 1),
+        ("b_total_curr_zero", b_picture, zero_total(b_picture, 3), 3),
+        ("p_total_curr_zero_first", p_first, zero_total(p_first, 0), 0),
+        ("cb_sum_below", 2, chroma(2, (-5, 0), {1: (-12, 0)}), 1),
+        ("cr_sum_below", 3, chroma(3, (0, -5), {1: (0, -12)}), 1),
+        ("cb_sum_above", 1, chroma(1, (5, 3), {3: (8, 0)}), 3),
+        ("cr_sum_above", 4, chroma(4, (-2, 7), {1: (0, 6)}), 1),
+        ("cb_alone_above", 5, chroma(5, (0, 0), {1: (13, 0)}), 1),
+        ("sums_at_limits", 6, chroma(6, (-5, 5), {0: (-7, 7), 1: (12, -12), 3: (5, -5)}), None),
+        ("pps_at_limits", 7, chroma(7, (12, -12), {1: (-12, 12), 3: (-6, 6)}), None),
+    )
+    sequence = [sets + stream.picture(0, None)]
+    names = ["slice_checks_au0"]
+    wanted = [ERRORS_OK]
+    for number, (name, _, unit, segment) in enumerate(cases):
+        follower = 1 + number % (len(stream.pictures) - 1)
+        sequence += [unit, sets + stream.picture(follower, None)]
+        names += ["slice_checks_%s" % name, "slice_checks_au%d" % follower]
+        wanted += [ERRORS_OK if segment is None else {HDR_SLICE}, ERRORS_OK]
+    manifest = Manifest(args.model)
+    jobs = manifest.add(os.path.join(args.out, "slice_checks.bin"), sequence, names, wanted,
+                        explicit=True)
+
+    # Check that the model reports each bad segment at its first CTU
+    for number, (name, picture, _, segment) in enumerate(cases):
+        if segment is None:
+            continue
+        first_ctu = address(segments(picture)[segment])
+        job = jobs[1 + 2 * number]
+        if job["err_ctu"] != first_ctu:
+            raise SystemExit("top_streams: %s: model reports HDR_SLICE at CTU %d, segment starts at %d"
+                             % (name, job["err_ctu"], first_ctu))
+        log("%s: HDR_SLICE at CTU %d, the first CTU of segment %d" % (name, first_ctu, segment))
+    manifest.write(args.manifest)
+
+
 def make_startup(args):
     manifest = Manifest(args.model)
     for source, config, qp in STARTUP:
@@ -2022,7 +2255,8 @@ def main():
                                         "entry_small", "entry_large", "entry_damaged_small",
                                         "entry_damaged_large", "entry_early_small",
                                         "entry_early_large", "entry_full_large",
-                                        "header_errors", "overflow", "startup",
+                                        "header_errors", "ps_slots", "slice_checks",
+                                        "overflow", "startup",
                                         "overrun_sweep", "natural_rext", "natural_rext_gop",
                                         "perf_rext", "large_rext", "aggregate_rext")
                         + tuple(REXT_SETS) + tuple(TS_SETS) + tuple(RICE_SETS) + tuple(ALIGN_SETS))
@@ -2074,6 +2308,10 @@ def main():
         make_entry(args)
     elif args.set == "header_errors":
         make_header_errors(args)
+    elif args.set == "ps_slots":
+        make_ps_slots(args)
+    elif args.set == "slice_checks":
+        make_slice_checks(args)
     elif args.set == "overflow":
         make_overflow(args)
     elif args.set == "startup":

@@ -205,6 +205,15 @@ TOP_STREAM_TESTS += random_read_error_header random_qp_delta_bins random_early_e
 TOP_TABLE += header_errors:small:damaged:header_errors:
 TOP_TESTS += header_errors
 
+# Parameter sets of other ids written, rewritten or failed between a set and the pictures that name
+# it, and P and B slices with no reference picture used and chroma QP offsets whose sum with the
+# PPS offset is out of range, each followed by a good job
+TOP_TABLE += \
+  ps_slots:small:damaged:ps_slots: \
+  ps_slots_large:large:damaged:ps_slots: \
+  slice_checks:small:damaged:slice_checks:
+TOP_KNOWN += ps_slots ps_slots_large slice_checks
+
 # Record buffers cut inside the header section and the CTU section, then each job with a whole buffer
 TOP_TABLE += rec_overflow:small:overflow:overflow:
 TOP_TESTS += rec_overflow
@@ -435,7 +444,7 @@ cov_top: $(TOP_COV_DIR)/Vnel_tb $(foreach t,$(TOP_COV_TESTS),$(call top_manifest
 	exit $$failed
 
 # The coverage build is the small one
-TOP_COV_TESTS := $(filter-out random_large ts_tools_large rice_tools_large align_tools_large,$(TOP_COV_TESTS))
+TOP_COV_TESTS := $(filter-out random_large ps_slots_large ts_tools_large rice_tools_large align_tools_large,$(TOP_COV_TESTS))
 
 # Make the stream sets of test_top with the other shared test inputs, so that make -j test_prereqs
 # makes them side by side instead of test_top making them one after another
