@@ -1340,10 +1340,11 @@ module nel_tb;
   endtask
 
   // Copies of one job, each with its own record buffer and tag
-  function automatic void copy_jobs(nel_job job, int unsigned count, ref nel_job jobs[$]);
+  function automatic void copy_jobs(nel_job job, int unsigned count, int unsigned first,
+                                    ref nel_job jobs[$]);
     for (int unsigned i = 0; i < count; i++) begin
       jobs.push_back(job.copy());
-      jobs[$].name = $sformatf("%s_copy%0d", job.name, dispatched.size() + i);
+      jobs[$].name = $sformatf("%s_copy%0d", job.name, first + i);
       streams.place(jobs[$]);
     end
   endfunction
@@ -1363,7 +1364,7 @@ module nel_tb;
       nel_job set[$];
       longint unsigned start = mem.cycle;
       longint unsigned span;
-      copy_jobs(long_job, counts[c], set);
+      copy_jobs(long_job, counts[c], dispatched.size(), set);
       $display("test dispatch: %0d pictures pushed together", counts[c]);
       run_dispatched(set);
       span = set[$].done_cycle - start;
@@ -1460,7 +1461,7 @@ module nel_tb;
     // pictures, spaced so that each ends before the next is pushed
     foreach (short_jobs[i]) serial.push_back(short_jobs[i]);
     for (int e = 1; e < NUM_ENGINES; e++) begin
-      copy_jobs(long_job, 1, serial);
+      copy_jobs(long_job, 1, dispatched.size(), serial);
       foreach (short_jobs[i]) begin
         serial.push_back(short_jobs[i].copy());
         streams.place(serial[$]);
@@ -1495,7 +1496,7 @@ module nel_tb;
     // Fill every engine with a long picture, then give each a short pending picture
     wait_status(32'h0F03_3F3F, 32'h0, 20000, "block idle", value);
     regs.write(REG_CNT_CLEAR, 32'h1);
-    copy_jobs(long_job, NUM_ENGINES, together);
+    copy_jobs(long_job, NUM_ENGINES, dispatched.size(), together);
     for (int e = 0; e < NUM_ENGINES; e++) begin
       together.push_back(short_jobs[e % 3].copy());
       streams.place(together[$]);
