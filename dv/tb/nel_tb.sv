@@ -1345,7 +1345,6 @@ module nel_tb;
     for (int unsigned i = 0; i < count; i++) begin
       jobs.push_back(job.copy());
       jobs[$].name = $sformatf("%s_copy%0d", job.name, first + i);
-      streams.place(jobs[$]);
     end
   endfunction
 
@@ -1365,6 +1364,7 @@ module nel_tb;
       longint unsigned start = mem.cycle;
       longint unsigned span;
       copy_jobs(long_job, counts[c], dispatched.size(), set);
+      foreach (set[i]) streams.place(set[i]);
       $display("test dispatch: %0d pictures pushed together", counts[c]);
       run_dispatched(set);
       span = set[$].done_cycle - start;
@@ -1462,6 +1462,7 @@ module nel_tb;
     foreach (short_jobs[i]) serial.push_back(short_jobs[i]);
     for (int e = 1; e < NUM_ENGINES; e++) begin
       copy_jobs(long_job, 1, dispatched.size(), serial);
+      streams.place(serial[$]);
       foreach (short_jobs[i]) begin
         serial.push_back(short_jobs[i].copy());
         streams.place(serial[$]);
@@ -1497,6 +1498,7 @@ module nel_tb;
     wait_status(32'h0F03_3F3F, 32'h0, 20000, "block idle", value);
     regs.write(REG_CNT_CLEAR, 32'h1);
     copy_jobs(long_job, NUM_ENGINES, dispatched.size(), together);
+    foreach (together[i]) streams.place(together[i]);
     for (int e = 0; e < NUM_ENGINES; e++) begin
       together.push_back(short_jobs[e % 3].copy());
       streams.place(together[$]);
