@@ -2513,10 +2513,12 @@ Parameter-set store
 
 Each slot has a 3-bit status in flip-flops (empty, valid, failed with
 ``HDR_PARAM``, ``HDR_UNSUP`` or ``HDR_SIZE``), cleared by reset. A parser
-marks its slot empty as soon as it has decoded the id, writes the slot
-while it parses, and sets the final status at the end, so a failed
-parameter set leaves its slot invalid. The data sits in two ``nel_ram_sp``
-of 128-bit words, with these slot layouts.
+marks its slot empty in the cycle after it has decoded the id, when its id
+register holds the new id, writes the slot while it parses, and sets the
+final status at the end, so a failed parameter set leaves its slot invalid.
+A set whose id is out of range or cut off changes no slot, and a checker
+asserts that a status changes only in the slot whose id its parser has
+decoded. The data sits in two ``nel_ram_sp`` of 128-bit words, with these slot layouts.
 
 .. list-table::
    :header-rows: 1

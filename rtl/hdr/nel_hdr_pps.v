@@ -12,7 +12,7 @@ module nel_hdr_pps #(
     output reg  [       7:0] status,
     output wire              id_valid,
     output wire [       5:0] id,
-    output reg               slot_clear,
+    output wire              slot_clear,
     output reg               el_valid,
     output reg  [       1:0] el_kind,
     output reg  [       5:0] el_bits,
@@ -79,12 +79,15 @@ module nel_hdr_pps #(
   reg [383:0] tiles_reg, tiles_next;
   reg [7:0] status_reg, status_next;
   reg id_valid_reg, id_valid_next;
+  reg slot_clear_reg, slot_clear_next;
   reg [5:0] id_reg, id_next;
   reg [4:0] loop_reg, loop_next;
   reg [1:0] word_reg, word_next;
 
   assign busy = (state_reg != S_IDLE);
   assign id_valid = id_valid_reg;
+  // Clear the slot a cycle after its id is decoded, once id holds the new id and not the previous set's
+  assign slot_clear = slot_clear_reg;
   assign id = id_reg;
   assign pps_base = ({{(RAM_AW - 6) {1'b0}}, id_reg} << 6) + ({{(RAM_AW - 6) {1'b0}}, id_reg} << 2);
 
@@ -100,25 +103,25 @@ module nel_hdr_pps #(
   endtask
 
   always @(*) begin
-    state_next    = state_reg;
-    fields_next   = fields_reg;
-    tiles_next    = tiles_reg;
-    status_next   = status_reg;
-    id_valid_next = id_valid_reg;
-    id_next       = id_reg;
-    loop_next     = loop_reg;
-    word_next     = word_reg;
-    el_valid      = 1'b0;
-    el_kind       = KIND_U;
-    el_bits       = 6'd1;
-    ram_en        = 1'b0;
-    ram_we        = 1'b0;
-    ram_addr      = pps_base;
-    ram_wdata     = fields_reg;
-    done          = 1'b0;
-    status        = status_reg;
-    slot_clear    = 1'b0;
-    scl_start     = 1'b0;
+    state_next      = state_reg;
+    fields_next     = fields_reg;
+    tiles_next      = tiles_reg;
+    status_next     = status_reg;
+    id_valid_next   = id_valid_reg;
+    id_next         = id_reg;
+    loop_next       = loop_reg;
+    word_next       = word_reg;
+    el_valid        = 1'b0;
+    el_kind         = KIND_U;
+    el_bits         = 6'd1;
+    ram_en          = 1'b0;
+    ram_we          = 1'b0;
+    ram_addr        = pps_base;
+    ram_wdata       = fields_reg;
+    done            = 1'b0;
+    status          = status_reg;
+    slot_clear_next = 1'b0;
+    scl_start       = 1'b0;
 
     case (state_reg)
       S_IDLE: begin
@@ -138,10 +141,10 @@ module nel_hdr_pps #(
           if (el_value >= NUM_PPS) begin
             fail(`NEL_ERR_HDR_PARAM);
           end else begin
-            id_next       = el_value[5:0];
-            id_valid_next = 1'b1;
-            slot_clear    = 1'b1;
-            state_next    = S_SPS_ID;
+            id_next         = el_value[5:0];
+            id_valid_next   = 1'b1;
+            slot_clear_next = 1'b1;
+            state_next      = S_SPS_ID;
           end
         end
       end
@@ -488,23 +491,25 @@ module nel_hdr_pps #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg    <= S_IDLE;
-      fields_reg   <= 128'd0;
-      tiles_reg    <= 384'd0;
-      status_reg   <= 8'd0;
-      id_valid_reg <= 1'b0;
-      id_reg       <= 6'd0;
-      loop_reg     <= 5'd0;
-      word_reg     <= 2'd0;
+      state_reg      <= S_IDLE;
+      fields_reg     <= 128'd0;
+      tiles_reg      <= 384'd0;
+      status_reg     <= 8'd0;
+      id_valid_reg   <= 1'b0;
+      slot_clear_reg <= 1'b0;
+      id_reg         <= 6'd0;
+      loop_reg       <= 5'd0;
+      word_reg       <= 2'd0;
     end else begin
-      state_reg    <= state_next;
-      fields_reg   <= fields_next;
-      tiles_reg    <= tiles_next;
-      status_reg   <= status_next;
-      id_valid_reg <= id_valid_next;
-      id_reg       <= id_next;
-      loop_reg     <= loop_next;
-      word_reg     <= word_next;
+      state_reg      <= state_next;
+      fields_reg     <= fields_next;
+      tiles_reg      <= tiles_next;
+      status_reg     <= status_next;
+      id_valid_reg   <= id_valid_next;
+      slot_clear_reg <= slot_clear_next;
+      id_reg         <= id_next;
+      loop_reg       <= loop_next;
+      word_reg       <= word_next;
     end
   end
 

@@ -13,7 +13,7 @@ module nel_hdr_sps #(
     output reg  [       7:0] status,
     output wire              id_valid,
     output wire [       3:0] id,
-    output reg               slot_clear,
+    output wire              slot_clear,
     output reg               el_valid,
     output reg  [       1:0] el_kind,
     output reg  [       5:0] el_bits,
@@ -115,6 +115,7 @@ module nel_hdr_sps #(
   reg [127:0] fields_reg, fields_next;
   reg [7:0] status_reg, status_next;
   reg id_valid_reg, id_valid_next;
+  reg slot_clear_reg, slot_clear_next;
   reg [3:0] id_reg, id_next;
   reg [2:0] sub_reg, sub_next;
   reg [2:0] cnt_reg, cnt_next;
@@ -125,6 +126,8 @@ module nel_hdr_sps #(
 
   assign busy = (state_reg != S_IDLE);
   assign id_valid = id_valid_reg;
+  // Clear the slot a cycle after its id is decoded, once id holds the new id and not the previous set's
+  assign slot_clear = slot_clear_reg;
   assign id = id_reg;
   assign sps_base = ({{(RAM_AW - 4) {1'b0}}, id_reg} << 7) + ({{(RAM_AW - 4) {1'b0}}, id_reg} << 6) +
       ({{(RAM_AW - 4) {1'b0}}, id_reg} << 4) + ({{(RAM_AW - 4) {1'b0}}, id_reg} << 3);
@@ -153,32 +156,32 @@ module nel_hdr_sps #(
 
 
   always @(*) begin
-    state_next    = state_reg;
-    fields_next   = fields_reg;
-    status_next   = status_reg;
-    id_valid_next = id_valid_reg;
-    id_next       = id_reg;
-    sub_next      = sub_reg;
-    cnt_next      = cnt_reg;
-    part_next     = part_reg;
-    loop_next     = loop_reg;
-    width_next    = width_reg;
-    height_next   = height_reg;
-    el_valid      = 1'b0;
-    el_kind       = KIND_U;
-    el_bits       = 6'd1;
-    ram_en        = 1'b0;
-    ram_we        = 1'b0;
-    ram_addr      = sps_base;
-    ram_wdata     = fields_reg;
-    done          = 1'b0;
-    status        = status_reg;
-    slot_clear    = 1'b0;
-    scl_start     = 1'b0;
-    rps_start     = 1'b0;
-    vui_start     = 1'b0;
-    ptl_start     = 1'b0;
-    lt_start      = 1'b0;
+    state_next      = state_reg;
+    fields_next     = fields_reg;
+    status_next     = status_reg;
+    id_valid_next   = id_valid_reg;
+    id_next         = id_reg;
+    sub_next        = sub_reg;
+    cnt_next        = cnt_reg;
+    part_next       = part_reg;
+    loop_next       = loop_reg;
+    width_next      = width_reg;
+    height_next     = height_reg;
+    el_valid        = 1'b0;
+    el_kind         = KIND_U;
+    el_bits         = 6'd1;
+    ram_en          = 1'b0;
+    ram_we          = 1'b0;
+    ram_addr        = sps_base;
+    ram_wdata       = fields_reg;
+    done            = 1'b0;
+    status          = status_reg;
+    slot_clear_next = 1'b0;
+    scl_start       = 1'b0;
+    rps_start       = 1'b0;
+    vui_start       = 1'b0;
+    ptl_start       = 1'b0;
+    lt_start        = 1'b0;
 
     case (state_reg)
       S_IDLE: begin
@@ -222,10 +225,10 @@ module nel_hdr_sps #(
           if (el_value >= NUM_SPS) begin
             fail(`NEL_ERR_HDR_PARAM);
           end else begin
-            id_next       = el_value[3:0];
-            id_valid_next = 1'b1;
-            slot_clear    = 1'b1;
-            state_next    = S_CHROMA;
+            id_next         = el_value[3:0];
+            id_valid_next   = 1'b1;
+            slot_clear_next = 1'b1;
+            state_next      = S_CHROMA;
           end
         end
       end
@@ -650,29 +653,31 @@ module nel_hdr_sps #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg    <= S_IDLE;
-      fields_reg   <= 128'd0;
-      status_reg   <= 8'd0;
-      id_valid_reg <= 1'b0;
-      id_reg       <= 4'd0;
-      sub_reg      <= 3'd0;
-      cnt_reg      <= 3'd0;
-      part_reg     <= 2'd0;
-      loop_reg     <= 7'd0;
-      width_reg    <= 32'd0;
-      height_reg   <= 32'd0;
+      state_reg      <= S_IDLE;
+      fields_reg     <= 128'd0;
+      status_reg     <= 8'd0;
+      id_valid_reg   <= 1'b0;
+      slot_clear_reg <= 1'b0;
+      id_reg         <= 4'd0;
+      sub_reg        <= 3'd0;
+      cnt_reg        <= 3'd0;
+      part_reg       <= 2'd0;
+      loop_reg       <= 7'd0;
+      width_reg      <= 32'd0;
+      height_reg     <= 32'd0;
     end else begin
-      state_reg    <= state_next;
-      fields_reg   <= fields_next;
-      status_reg   <= status_next;
-      id_valid_reg <= id_valid_next;
-      id_reg       <= id_next;
-      sub_reg      <= sub_next;
-      cnt_reg      <= cnt_next;
-      part_reg     <= part_next;
-      loop_reg     <= loop_next;
-      width_reg    <= width_next;
-      height_reg   <= height_next;
+      state_reg      <= state_next;
+      fields_reg     <= fields_next;
+      status_reg     <= status_next;
+      id_valid_reg   <= id_valid_next;
+      slot_clear_reg <= slot_clear_next;
+      id_reg         <= id_next;
+      sub_reg        <= sub_next;
+      cnt_reg        <= cnt_next;
+      part_reg       <= part_next;
+      loop_reg       <= loop_next;
+      width_reg      <= width_next;
+      height_reg     <= height_next;
     end
   end
 
