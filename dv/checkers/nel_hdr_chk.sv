@@ -1,7 +1,9 @@
 // Header path checkers
 
 module nel_hdr_chk #(
-    parameter int AXI_ADDR_WIDTH = 40
+    parameter int AXI_ADDR_WIDTH = 40,
+    parameter int NUM_SPS = 16,
+    parameter int NUM_PPS = 64
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -42,7 +44,13 @@ module nel_hdr_chk #(
     input logic                      pwt_busy,
     input logic                      lt_busy,
     input logic [               4:0] state_reg,
-    input logic [              12:0] entry_limit
+    input logic [              12:0] entry_limit,
+    input logic [     3*NUM_SPS-1:0] sps_status,
+    input logic [     3*NUM_PPS-1:0] pps_status,
+    input logic                      sps_id_valid,
+    input logic [               3:0] sps_id,
+    input logic                      pps_id_valid,
+    input logic [               5:0] pps_id
 );
 
   localparam logic [1:0] RK_WORD = 2'd0;
@@ -181,6 +189,25 @@ module nel_hdr_chk #(
   a_start_once :
   assert property (@(posedge clk) disable iff (!rst_n) nal_start |=> !nal_start);
 
+  // A slot status changes only in the slot whose id its parser has decoded
+  function automatic logic [3*NUM_SPS-1:0] sps_slot(logic [3:0] id);
+    sps_slot = '0;
+    sps_slot[3*id+:3] = 3'b111;
+  endfunction
+
+  function automatic logic [3*NUM_PPS-1:0] pps_slot(logic [5:0] id);
+    pps_slot = '0;
+    pps_slot[3*id+:3] = 3'b111;
+  endfunction
+
+  a_sps_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(sps_status) |->
+      $past(sps_id_valid) && ((sps_status ^ $past(sps_status)) & ~sps_slot($past(sps_id))) == '0);
+
+  a_pps_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(pps_status) |->
+      $past(pps_id_valid) && ((pps_status ^ $past(pps_status)) & ~pps_slot($past(pps_id))) == '0);
+
   // Entry points of a supported picture fit the 384 staging words
   a_entry_staging :
   assert property (@(posedge clk) disable iff (!rst_n) entry_limit < 13'd768);
@@ -188,7 +215,9 @@ module nel_hdr_chk #(
 endmodule
 
 bind nel_hdr nel_hdr_chk #(
-    .AXI_ADDR_WIDTH(AXI_ADDR_WIDTH)
+    .AXI_ADDR_WIDTH(AXI_ADDR_WIDTH),
+    .NUM_SPS(NUM_SPS),
+    .NUM_PPS(NUM_PPS)
 ) u_nel_hdr_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -242,7 +271,13 @@ bind nel_hdr nel_hdr_chk #(
     .pwt_busy(u_seg.pwt_busy),
     .lt_busy(u_seg.lt_busy),
     .state_reg(u_job.state_reg),
-    .entry_limit(entry_limit)
+    .entry_limit(entry_limit),
+    .sps_status(sps_status),
+    .pps_status(pps_status),
+    .sps_id_valid(u_ps.sps_id_valid),
+    .sps_id(u_ps.sps_id),
+    .pps_id_valid(u_ps.pps_id_valid),
+    .pps_id(u_ps.pps_id)
 );
 
 // Parameter-set copies of the picture
