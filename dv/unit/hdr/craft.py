@@ -1086,3 +1086,57 @@ def align_resend(encode, out):
         head = [e for e in aus[1] if nal_type(e[0]) >= 32]
         cases.append(([aus[0] + head, [e for e in aus[1] if nal_type(e[0]) < 32]], values))
     return cases
+
+
+# Parameter-set slots kept across jobs, each access unit a job with the header error (0 when dispatched) and the
+# segments that H.265 marks bad, taken from the specification
+def slots(encode, out):
+    idr = encode(out, *BASE)[:1]
+
+    def variant(sps=None, pps=None, pps_sps=None, slice_pps=None, pps_text='', cut=None):
+        def sps_fn(n, *_):
+            if sps is not None:
+                n.set('sps_seq_parameter_set_id=e%d' % sps)
+
+        def pps_fn(n, *_):
+            n.set(pps_text)
+            if pps is not None:
+                n.set('pps_pic_parameter_set_id=e%d' % pps)
+            if pps_sps is not None:
+                n.set('pps_seq_parameter_set_id=e%d' % pps_sps)
+            n.cut = cut
+
+        def slice_fn(n, *_):
+            if slice_pps is not None:
+                n.set('slice_pic_parameter_set_id=e%d' % slice_pps)
+        return edit(idr, (33, sps_fn), (34, pps_fn), ('slice', slice_fn))[0]
+
+    def units(au, *kinds):
+        return [e for e in au if nal_type(e[0]) in kinds]
+
+    full = variant(pps=5, slice_pps=5)
+    pictures = {k: [e for e in variant(slice_pps=k) if nal_type(e[0]) < 32] for k in (5, 7, 9, 11, 12)}
+    jobs = [
+        # SPS 0 and PPS 5 in use, then SPS 3 alone and PPS 9 alone ahead of pictures that use them
+        (full, 0),
+        (units(variant(sps=3), 33) + pictures[5], 0),
+        (full, 0),
+        (units(variant(pps=9), 34) + pictures[5], 0),
+        (units(variant(sps=3), 33) + units(variant(pps=9, pps_sps=3), 34) + pictures[5], 0),
+        (pictures[9], 0),
+        # A PPS 9 that fails its checks, and the slot left invalid
+        (units(variant(pps=9, pps_text='pps_cb_qp_offset=s13'), 34) + pictures[5], 0),
+        (pictures[9], 0x11),
+        # Ids out of range change no slot
+        (units(variant(pps=64), 34) + pictures[5], 0),
+        (units(variant(sps=16), 33) + pictures[5], 0),
+        # A PPS cut after its id fails the job and leaves its slot invalid
+        (units(variant(pps=7, cut='init_qp_minus26'), 34) + pictures[5], 0x18),
+        (pictures[7], 0x11),
+        (pictures[5], 0),
+        # Slots never written
+        (pictures[12], 0x13),
+        (units(variant(pps=11, pps_sps=6), 34) + pictures[11], 0x12),
+    ]
+    return [([au], [(error, set())]) for au, error in jobs]
+

@@ -138,8 +138,34 @@ def check_tools(section, values, job, prefix):
                      (job, prefix, name, value, values[name]))
 
 
+# Stop when the model's outcome of a job disagrees with the one the specification gives: the header error, or 0
+# when the job is dispatched, and the slice segments marked bad with HDR_SLICE in the bad record form
+def check_outcome(job, section, outcome, k, prefix):
+    error, bad = outcome
+    got = 0 if job['dispatched'] == '1' else int(job['error'], 16)
+    if got != error:
+        sys.exit('make_streams: job %d of %s: the model gives error %02x, the specification %02x' %
+                 (k, prefix, got, error))
+    pos, segment, marked = 0, 0, set()
+    while pos < len(section):
+        kind, length = section[pos] & 0xFF, (section[pos] >> 8) & 0xFFF
+        if kind == 4:
+            if section[pos] >> 63:
+                if length != 3 or (section[pos + 1] >> 40) & 0xFF != 0x10:
+                    sys.exit('make_streams: job %d of %s: segment %d is not a bad record with HDR_SLICE' %
+                             (k, prefix, segment))
+                marked.add(segment)
+            segment += 1
+        pos += 1 + length
+    if error == 0 and marked != bad:
+        sys.exit('make_streams: job %d of %s: the model marks segments %s bad, the specification %s' %
+                 (k, prefix, sorted(marked), sorted(bad)))
+    if error == 0 and bad and int(job['error'], 16) != 0x10:
+        sys.exit('make_streams: job %d of %s completes with %s, not HDR_SLICE' % (k, prefix, job['error']))
+
+
 # Write the stream, the model's job list, the testbench's job script and the expected results, one job per access unit
-def write_case(aus, max_w, prefix, reset_job=None, tools=None):
+def write_case(aus, max_w, prefix, reset_job=None, tools=None, outcomes=None):
     data = bytearray()
     layout = []
     for au in aus:
@@ -193,6 +219,8 @@ def write_case(aus, max_w, prefix, reset_job=None, tools=None):
         check_section(section, formats[k], k, prefix)
         if tools is not None:
             check_tools(section, tools[k], k, prefix)
+        if outcomes is not None:
+            check_outcome(summary[k], section, outcomes[k], k, prefix)
     with open(prefix + '.exp', 'w') as exp:
         for job, section in zip(summary, words):
             # A dispatched job passed the header path, whatever its slices did later
@@ -274,6 +302,13 @@ def write_tools(make, out):
                tools=[v for _, values in cases for v in values])
 
 
+# Cases whose outcome of each job the specification gives
+def write_outcomes(make, out):
+    cases = make(encode, out)
+    write_case([au for aus, _ in cases for au in aus], 8192, os.path.join(out, make.__name__),
+               outcomes=[o for _, outcomes in cases for o in outcomes])
+
+
 def main():
     global MODEL
     out, MODEL = sys.argv[1], sys.argv[2]
@@ -304,6 +339,9 @@ def main():
     write_tools(craft.ts_midpic, out)
     write_tools(craft.rice_resend, out)
     write_tools(craft.align_resend, out)
+
+    # Parameter-set slots kept across jobs
+    write_outcomes(craft.slots, out)
 
     # Check the model's parse of the crafted headers, all legal, against ffmpeg's
     compare = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'scripts', 'hdr_compare.py')
