@@ -2491,7 +2491,15 @@ buffer. An Exp-Golomb element then needs only a shift by the registered
 count and one carry chain (``codeNum`` for ``ue(v)``, a negation for
 ``se(v)``), and a ``u(n)`` element only a shift by ``n``. Widths that the
 parsers derive (the short-term set index, list entries, entry point
-offsets) are registered before the element that uses them. The slice
+offsets) are registered before the element that uses them, and so are
+the values that checks compare against. When it starts, the slice tail
+registers the bounds of ``slice_cb_qp_offset`` and ``slice_cr_qp_offset``
+that keep each sum with the PPS offset within -12 to 12, so a decoded
+offset meets only a 5-bit compare beside its own range check. It also
+registers whether ``NumPicTotalCurr`` is 0, and a P or B slice without a
+current reference picture fails at its
+``num_ref_idx_active_override_flag`` of 0 or its last
+``num_ref_idx_lX_active_minus1``. The slice
 parser passes the POC LSB to ``nel_hdr_pic`` one cycle after the element,
 and the POC is ready well before the first list that uses it. Writes into
 the slice record staging RAM are registered once. The record writer reads

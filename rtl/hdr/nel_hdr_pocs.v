@@ -24,7 +24,7 @@ module nel_hdr_pocs #(
     output reg  [ 63:0] rec_wdata,
     output wire [  8:0] word_next,
     output wire [ 24:0] counts,
-    output wire [  4:0] total_curr
+    output wire [  5:0] total_curr
 );
 
   localparam P_IDLE = 2'd0;
@@ -46,7 +46,7 @@ module nel_hdr_pocs #(
 
   assign word_next = bw_next;
   assign counts = {cnt_lt_foll_reg, cnt_lt_curr_reg, cnt_foll_reg, cnt_after_reg, cnt_before_reg};
-  assign total_curr = cnt_before_reg + cnt_after_reg + cnt_lt_curr_reg;
+  assign total_curr = {1'b0, cnt_before_reg} + {1'b0, cnt_after_reg} + {1'b0, cnt_lt_curr_reg};
 
   // Short-term entry in the current pass
   wire [4:0] st_total = rps_num_neg + rps_num_pos;

@@ -77,7 +77,7 @@ module nel_hdr_seg #(
   wire pocs_done;
   wire [8:0] pocs_word_next;
   wire [24:0] pocs_counts;
-  wire [4:0] pocs_total_curr;
+  wire [5:0] pocs_total_curr;
   wire pocs_rec_en;
   wire [8:0] pocs_rec_addr;
   wire [63:0] pocs_rec_wdata;
@@ -90,7 +90,7 @@ module nel_hdr_seg #(
   wire tail_sao_luma;
   wire tail_sao_chroma;
   wire tail_tmvp;
-  wire [4:0] tail_total_curr;
+  wire [5:0] tail_total_curr;
   wire [8:0] tail_word_start;
 
   // Tail of the header

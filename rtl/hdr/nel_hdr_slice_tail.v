@@ -8,7 +8,7 @@ module nel_hdr_slice_tail (
     input  wire         sao_luma,
     input  wire         sao_chroma,
     input  wire         tmvp,
-    input  wire [  4:0] total_curr,
+    input  wire [  5:0] total_curr,
     input  wire [  8:0] word_start,
     // The tail needs only some of the parameter-set fields
     // verilator lint_off UNUSEDSIGNAL
@@ -59,6 +59,8 @@ module nel_hdr_slice_tail (
   localparam TYPE_B = 2'd0;
   localparam TYPE_P = 2'd1;
   localparam TYPE_I = 2'd2;
+  localparam OFFSET_LOW = 5'b10100;
+  localparam OFFSET_HIGH = 5'b01100;
 
   localparam S_IDLE = 5'd0;
   localparam S_PRE_P = 5'd1;
@@ -120,6 +122,11 @@ module nel_hdr_slice_tail (
   reg [8:0] ext_reg, ext_next;
   reg [9:0] ent_idx_reg, ent_idx_next;
   reg [5:0] mod_bits_reg;
+  reg curr_none_reg;
+  reg [4:0] cb_low_reg, cb_low_next;
+  reg [4:0] cb_high_reg, cb_high_next;
+  reg [4:0] cr_low_reg, cr_low_next;
+  reg [4:0] cr_high_reg, cr_high_next;
 
   // Parameter-set fields
   wire [3:0] bd_y = sps_fields[`SPSF_BD_Y];
@@ -137,6 +144,15 @@ module nel_hdr_slice_tail (
       el_value[8:0]
   );
   wire signed [8:0] qp_floor = -$signed({1'b0, qp_bd});
+
+  // Bound the slice chroma offsets so that the sum with the PPS offset stays within -12 to 12. The bounds are
+  // registered at the start, so the decoded offset meets only a 5-bit compare beside its own range check.
+  wire [4:0] pps_cb = pps_fields[`PPSF_CB];
+  wire [4:0] pps_cr = pps_fields[`PPSF_CR];
+  wire signed [4:0] offset = el_value[4:0];
+  wire signed [4:0] offset_low = (state_reg == S_CB) ? cb_low_reg : cr_low_reg;
+  wire signed [4:0] offset_high = (state_reg == S_CB) ? cb_high_reg : cr_high_reg;
+  wire offset_bad = (sval < -32'sd12) || (sval > 32'sd12) || (offset < offset_low) || (offset > offset_high);
 
 
   // Ceil(Log2(n)) for small counts
@@ -194,6 +210,10 @@ module nel_hdr_slice_tail (
     col_idx_next = col_idx_reg;
     cb_next      = cb_reg;
     cr_next      = cr_reg;
+    cb_low_next  = cb_low_reg;
+    cb_high_next = cb_high_reg;
+    cr_low_next  = cr_low_reg;
+    cr_high_next = cr_high_reg;
     mod0_next    = mod0_reg;
     mod1_next    = mod1_reg;
     pwt_next     = pwt_reg;
@@ -237,6 +257,10 @@ module nel_hdr_slice_tail (
             merge_next   = 3'd5;
             cb_next      = 5'd0;
             cr_next      = 5'd0;
+            cb_low_next  = pps_cb[4] ? (OFFSET_LOW - pps_cb) : OFFSET_LOW;
+            cb_high_next = pps_cb[4] ? OFFSET_HIGH : (OFFSET_HIGH - pps_cb);
+            cr_low_next  = pps_cr[4] ? (OFFSET_LOW - pps_cr) : OFFSET_LOW;
+            cr_high_next = pps_cr[4] ? OFFSET_HIGH : (OFFSET_HIGH - pps_cr);
             dbk_dis_next = pps_fields[`PPSF_DBK_DIS];
             beta_next    = pps_fields[`PPSF_BETA];
             tc_next      = pps_fields[`PPSF_TC];
@@ -264,8 +288,11 @@ module nel_hdr_slice_tail (
         el_valid = 1'b1;
         if (el_done) begin
           state_next = el_value[0] ? S_NREF0 : S_POST_MOD;
-          if (!el_value[0] && pps_fields[`PPSF_LISTS_MOD] && total_curr > 5'd1) begin
+          if (!el_value[0] && pps_fields[`PPSF_LISTS_MOD] && total_curr > 6'd1) begin
             state_next = S_MOD_FLAG;
+          end
+          if (!el_value[0] && curr_none_reg) begin
+            fail_with(`NEL_ERR_HDR_SLICE);
           end
         end
       end
@@ -273,14 +300,14 @@ module nel_hdr_slice_tail (
         el_valid = 1'b1;
         el_kind  = KIND_UE;
         if (el_done) begin
-          if (el_value > 32'd14) begin
+          if (el_value > 32'd14 || (curr_none_reg && (state_reg == S_NREF1 || !slice_b))) begin
             fail_with(`NEL_ERR_HDR_SLICE);
           end else if (state_reg == S_NREF0) begin
             nref0_next = el_value[3:0];
-            state_next = slice_b ? S_NREF1 : ((pps_fields[`PPSF_LISTS_MOD] && total_curr > 5'd1) ? S_MOD_FLAG : S_POST_MOD);
+            state_next = slice_b ? S_NREF1 : ((pps_fields[`PPSF_LISTS_MOD] && total_curr > 6'd1) ? S_MOD_FLAG : S_POST_MOD);
           end else begin
             nref1_next = el_value[3:0];
-            state_next = (pps_fields[`PPSF_LISTS_MOD] && total_curr > 5'd1) ? S_MOD_FLAG : S_POST_MOD;
+            state_next = (pps_fields[`PPSF_LISTS_MOD] && total_curr > 6'd1) ? S_MOD_FLAG : S_POST_MOD;
           end
         end
       end
@@ -435,7 +462,7 @@ module nel_hdr_slice_tail (
         el_valid = 1'b1;
         el_kind  = KIND_SE;
         if (el_done) begin
-          if (sval < -32'sd12 || sval > 32'sd12) begin
+          if (offset_bad) begin
             fail_with(`NEL_ERR_HDR_SLICE);
           end else if (state_reg == S_CB) begin
             cb_next    = el_value[4:0];
@@ -549,65 +576,75 @@ module nel_hdr_slice_tail (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg    <= S_IDLE;
-      mod_bits_reg <= 6'd0;
-      fail_reg     <= 1'b0;
-      err_reg      <= 8'd0;
-      qp_reg       <= 7'd0;
-      cabac_reg    <= 1'b0;
-      merge_reg    <= 3'd0;
-      nref0_reg    <= 4'd0;
-      nref1_reg    <= 4'd0;
-      mvd_l1_reg   <= 1'b0;
-      dbk_dis_reg  <= 1'b0;
-      beta_reg     <= 4'd0;
-      tc_reg       <= 4'd0;
-      lf_reg       <= 1'b0;
-      col_l0_reg   <= 1'b1;
-      col_idx_reg  <= 4'd0;
-      cb_reg       <= 5'd0;
-      cr_reg       <= 5'd0;
-      mod0_reg     <= 1'b0;
-      mod1_reg     <= 1'b0;
-      pwt_reg      <= 1'b0;
-      ld_reg       <= 3'd0;
-      cd_reg       <= 3'd0;
-      bw_reg       <= 9'd0;
-      idx_reg      <= 5'd0;
-      list_reg     <= 1'b0;
-      bytes_reg    <= 64'd0;
-      ext_reg      <= 9'd0;
-      ent_idx_reg  <= 10'd0;
+      state_reg     <= S_IDLE;
+      mod_bits_reg  <= 6'd0;
+      curr_none_reg <= 1'b0;
+      fail_reg      <= 1'b0;
+      err_reg       <= 8'd0;
+      qp_reg        <= 7'd0;
+      cabac_reg     <= 1'b0;
+      merge_reg     <= 3'd0;
+      nref0_reg     <= 4'd0;
+      nref1_reg     <= 4'd0;
+      mvd_l1_reg    <= 1'b0;
+      dbk_dis_reg   <= 1'b0;
+      beta_reg      <= 4'd0;
+      tc_reg        <= 4'd0;
+      lf_reg        <= 1'b0;
+      col_l0_reg    <= 1'b1;
+      col_idx_reg   <= 4'd0;
+      cb_reg        <= 5'd0;
+      cr_reg        <= 5'd0;
+      cb_low_reg    <= OFFSET_LOW;
+      cb_high_reg   <= OFFSET_HIGH;
+      cr_low_reg    <= OFFSET_LOW;
+      cr_high_reg   <= OFFSET_HIGH;
+      mod0_reg      <= 1'b0;
+      mod1_reg      <= 1'b0;
+      pwt_reg       <= 1'b0;
+      ld_reg        <= 3'd0;
+      cd_reg        <= 3'd0;
+      bw_reg        <= 9'd0;
+      idx_reg       <= 5'd0;
+      list_reg      <= 1'b0;
+      bytes_reg     <= 64'd0;
+      ext_reg       <= 9'd0;
+      ent_idx_reg   <= 10'd0;
     end else begin
-      state_reg    <= state_next;
-      mod_bits_reg <= ceil_log2({2'd0, total_curr});
-      fail_reg     <= fail_next;
-      err_reg      <= err_next;
-      qp_reg       <= qp_next;
-      cabac_reg    <= cabac_next;
-      merge_reg    <= merge_next;
-      nref0_reg    <= nref0_next;
-      nref1_reg    <= nref1_next;
-      mvd_l1_reg   <= mvd_l1_next;
-      dbk_dis_reg  <= dbk_dis_next;
-      beta_reg     <= beta_next;
-      tc_reg       <= tc_next;
-      lf_reg       <= lf_next;
-      col_l0_reg   <= col_l0_next;
-      col_idx_reg  <= col_idx_next;
-      cb_reg       <= cb_next;
-      cr_reg       <= cr_next;
-      mod0_reg     <= mod0_next;
-      mod1_reg     <= mod1_next;
-      pwt_reg      <= pwt_next;
-      ld_reg       <= ld_next;
-      cd_reg       <= cd_next;
-      bw_reg       <= bw_next;
-      idx_reg      <= idx_next;
-      list_reg     <= list_next;
-      bytes_reg    <= bytes_next;
-      ext_reg      <= ext_next;
-      ent_idx_reg  <= ent_idx_next;
+      state_reg     <= state_next;
+      mod_bits_reg  <= ceil_log2({1'b0, total_curr});
+      curr_none_reg <= (total_curr == 6'd0);
+      fail_reg      <= fail_next;
+      err_reg       <= err_next;
+      qp_reg        <= qp_next;
+      cabac_reg     <= cabac_next;
+      merge_reg     <= merge_next;
+      nref0_reg     <= nref0_next;
+      nref1_reg     <= nref1_next;
+      mvd_l1_reg    <= mvd_l1_next;
+      dbk_dis_reg   <= dbk_dis_next;
+      beta_reg      <= beta_next;
+      tc_reg        <= tc_next;
+      lf_reg        <= lf_next;
+      col_l0_reg    <= col_l0_next;
+      col_idx_reg   <= col_idx_next;
+      cb_reg        <= cb_next;
+      cr_reg        <= cr_next;
+      cb_low_reg    <= cb_low_next;
+      cb_high_reg   <= cb_high_next;
+      cr_low_reg    <= cr_low_next;
+      cr_high_reg   <= cr_high_next;
+      mod0_reg      <= mod0_next;
+      mod1_reg      <= mod1_next;
+      pwt_reg       <= pwt_next;
+      ld_reg        <= ld_next;
+      cd_reg        <= cd_next;
+      bw_reg        <= bw_next;
+      idx_reg       <= idx_next;
+      list_reg      <= list_next;
+      bytes_reg     <= bytes_next;
+      ext_reg       <= ext_next;
+      ent_idx_reg   <= ent_idx_next;
     end
   end
 
