@@ -1140,3 +1140,60 @@ def slots(encode, out):
     ]
     return [([au], [(error, set())]) for au, error in jobs]
 
+
+# P slices whose NumPicTotalCurr is 0, and slice chroma QP offsets that pass alone but not added to the PPS offsets
+def slice_checks(encode, out):
+    cases = []
+    three = encode(out, 'craft_three', 'testsrc2=size=320x256:rate=25', 3, 'ctu=32:slices=3:bframes=0:ref=1')
+
+    # Segments of each P picture: (short-term pictures as (delta, used), long-term items, long-term pictures used)
+    def curr_case(lt, plan):
+        def sps(n, *_):
+            if n.value('log2_max_pic_order_cnt_lsb_minus4') != 4:
+                raise ValueError('the long-term items below need 8-bit POC LSBs')
+            sps_sets(n, [st_rps_bits([(1, 1)], [])], lt)
+
+        def slice_fn(n, a, k):
+            if not n.has('short_term_ref_pic_set_sps_flag'):
+                return
+            st, items, _ = plan.get((a, k), (None, '', 0))
+            rps = 'short_term_ref_pic_set_sps_flag=1' if st is None else (
+                F('short_term_ref_pic_set_sps_flag=0 inter_ref_pic_set_prediction_flag=0') + st_rps_bits(st, []))
+            if lt is not None:
+                items = items or ('num_long_term_sps=e0 num_long_term_pics=e0' if lt else 'num_long_term_pics=e0')
+            set_rps(n, F(rps) + F(items))
+        aus = edit(three, (33, sps), ('slice', slice_fn))
+        bad = [set() for _ in aus]
+        for (a, k), (st, _, lt_used) in plan.items():
+            if (st is not None and not any(u for _, u in st)) and lt_used == 0:
+                bad[a].add(k)
+        cases.append((aus, [(0, b) for b in bad]))
+
+    # A short-term picture not used by the current picture and no long-term picture, in the second of three segments
+    curr_case(None, {(1, 1): ([(1, 0)], '', 0)})
+
+    # Long-term pictures from the SPS list and from the header, used or not
+    lsb = "poc_lsb_lt=8'%d used_by_curr_pic_lt_flag=%d delta_poc_msb_present_flag=0"
+    curr_case([(3, 1), (9, 0)], {
+        (1, 0): ([(1, 0)], "num_long_term_sps=e1 num_long_term_pics=e0 lt_idx_sps=1'1 delta_poc_msb_present_flag=0", 0),
+        (1, 1): ([(1, 0)], "num_long_term_sps=e1 num_long_term_pics=e0 lt_idx_sps=1'0 delta_poc_msb_present_flag=0", 1),
+        (1, 2): ([(1, 0)], 'num_long_term_sps=e0 num_long_term_pics=e1 ' + lsb % (5, 1), 1),
+        (2, 0): ([(1, 0)], 'num_long_term_sps=e0 num_long_term_pics=e1 ' + lsb % (5, 0), 0),
+        (2, 2): ([(1, 1)], 'num_long_term_sps=e0 num_long_term_pics=e1 ' + lsb % (6, 0), 0)})
+
+    # Chroma QP offsets: the PPS offsets and each segment's offsets, at the edges of the sums, then the access unit
+    # unchanged with its own PPS
+    base = encode(out, *BASE)
+    for pps, segments in (((-5, 0), ((-12, 0), (-7, 0))), ((0, -5), ((0, -12), (0, -7))),
+                          ((5, 7), ((8, 5), (7, 5))), ((12, -12), ((-12, 12), (1, 0))),
+                          ((-12, 12), ((0, 1), (12, -12))), ((3, -3), ((-12, 12), (12, -12))),
+                          ((-1, 1), ((-12, -11), (12, 11)))):
+        def chroma_slice(n, a, k, segments=segments):
+            n.after('slice_qp_delta', 'slice_cb_qp_offset=s%d slice_cr_qp_offset=s%d' % segments[k])
+        aus = edit(base[:1], (34, lambda n, *_, pps=pps: n.set(
+            'pps_cb_qp_offset=s%d pps_cr_qp_offset=s%d pps_slice_chroma_qp_offsets_present_flag=1' % pps)),
+            ('slice', chroma_slice)) + base[:1]
+        bad = {k for k, offsets in enumerate(segments) if any(
+            not (-12 <= v <= 12 and -12 <= p + v <= 12) for p, v in zip(pps, offsets))}
+        cases.append((aus, [(0, bad), (0, set())]))
+    return cases

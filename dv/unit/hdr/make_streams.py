@@ -340,8 +340,9 @@ def main():
     write_tools(craft.rice_resend, out)
     write_tools(craft.align_resend, out)
 
-    # Parameter-set slots kept across jobs
+    # Parameter-set slots kept across jobs, and slice header checks against the PPS and the reference sets
     write_outcomes(craft.slots, out)
+    write_outcomes(craft.slice_checks, out)
 
     # Check the model's parse of the crafted headers, all legal, against ffmpeg's
     compare = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'scripts', 'hdr_compare.py')
