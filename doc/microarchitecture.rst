@@ -2513,7 +2513,15 @@ buffer. An Exp-Golomb element then needs only a shift by the registered
 count and one carry chain (``codeNum`` for ``ue(v)``, a negation for
 ``se(v)``), and a ``u(n)`` element only a shift by ``n``. Widths that the
 parsers derive (the short-term set index, list entries, entry point
-offsets) are registered before the element that uses them. The slice
+offsets) are registered before the element that uses them, and so are
+the values that checks compare against. When it starts, the slice tail
+registers the bounds of ``slice_cb_qp_offset`` and ``slice_cr_qp_offset``
+that keep each sum with the PPS offset within -12 to 12, so a decoded
+offset meets only a 5-bit compare beside its own range check. It also
+registers whether ``NumPicTotalCurr`` is 0, and a P or B slice without a
+current reference picture fails at its
+``num_ref_idx_active_override_flag`` of 0 or its last
+``num_ref_idx_lX_active_minus1``. The slice
 parser passes the POC LSB to ``nel_hdr_pic`` one cycle after the element,
 and the POC is ready well before the first list that uses it. Writes into
 the slice record staging RAM are registered once. The record writer reads
@@ -2535,10 +2543,12 @@ Parameter-set store
 
 Each slot has a 3-bit status in flip-flops (empty, valid, failed with
 ``HDR_PARAM``, ``HDR_UNSUP`` or ``HDR_SIZE``), cleared by reset. A parser
-marks its slot empty as soon as it has decoded the id, writes the slot
-while it parses, and sets the final status at the end, so a failed
-parameter set leaves its slot invalid. The data sits in two ``nel_ram_sp``
-of 128-bit words, with these slot layouts.
+marks its slot empty in the cycle after it has decoded the id, when its id
+register holds the new id, writes the slot while it parses, and sets the
+final status at the end, so a failed parameter set leaves its slot invalid.
+A set whose id is out of range or cut off changes no slot, and a checker
+asserts that a status changes only in the slot whose id its parser has
+decoded. The data sits in two ``nel_ram_sp`` of 128-bit words, with these slot layouts.
 
 .. list-table::
    :header-rows: 1

@@ -1086,3 +1086,114 @@ def align_resend(encode, out):
         head = [e for e in aus[1] if nal_type(e[0]) >= 32]
         cases.append(([aus[0] + head, [e for e in aus[1] if nal_type(e[0]) < 32]], values))
     return cases
+
+
+# Parameter-set slots kept across jobs, each access unit a job with the header error (0 when dispatched) and the
+# segments that H.265 marks bad, taken from the specification
+def slots(encode, out):
+    idr = encode(out, *BASE)[:1]
+
+    def variant(sps=None, pps=None, pps_sps=None, slice_pps=None, pps_text='', cut=None):
+        def sps_fn(n, *_):
+            if sps is not None:
+                n.set('sps_seq_parameter_set_id=e%d' % sps)
+
+        def pps_fn(n, *_):
+            n.set(pps_text)
+            if pps is not None:
+                n.set('pps_pic_parameter_set_id=e%d' % pps)
+            if pps_sps is not None:
+                n.set('pps_seq_parameter_set_id=e%d' % pps_sps)
+            n.cut = cut
+
+        def slice_fn(n, *_):
+            if slice_pps is not None:
+                n.set('slice_pic_parameter_set_id=e%d' % slice_pps)
+        return edit(idr, (33, sps_fn), (34, pps_fn), ('slice', slice_fn))[0]
+
+    def units(au, *kinds):
+        return [e for e in au if nal_type(e[0]) in kinds]
+
+    full = variant(pps=5, slice_pps=5)
+    pictures = {k: [e for e in variant(slice_pps=k) if nal_type(e[0]) < 32] for k in (5, 7, 9, 11, 12)}
+    jobs = [
+        # SPS 0 and PPS 5 in use, then SPS 3 alone and PPS 9 alone ahead of pictures that use them
+        (full, 0),
+        (units(variant(sps=3), 33) + pictures[5], 0),
+        (full, 0),
+        (units(variant(pps=9), 34) + pictures[5], 0),
+        (units(variant(sps=3), 33) + units(variant(pps=9, pps_sps=3), 34) + pictures[5], 0),
+        (pictures[9], 0),
+        # A PPS 9 that fails its checks, and the slot left invalid
+        (units(variant(pps=9, pps_text='pps_cb_qp_offset=s13'), 34) + pictures[5], 0),
+        (pictures[9], 0x11),
+        # Ids out of range change no slot
+        (units(variant(pps=64), 34) + pictures[5], 0),
+        (units(variant(sps=16), 33) + pictures[5], 0),
+        # A PPS cut after its id fails the job and leaves its slot invalid
+        (units(variant(pps=7, cut='init_qp_minus26'), 34) + pictures[5], 0x18),
+        (pictures[7], 0x11),
+        (pictures[5], 0),
+        # Slots never written
+        (pictures[12], 0x13),
+        (units(variant(pps=11, pps_sps=6), 34) + pictures[11], 0x12),
+    ]
+    return [([au], [(error, set())]) for au, error in jobs]
+
+
+# P slices whose NumPicTotalCurr is 0, and slice chroma QP offsets that pass alone but not added to the PPS offsets
+def slice_checks(encode, out):
+    cases = []
+    three = encode(out, 'craft_three', 'testsrc2=size=320x256:rate=25', 3, 'ctu=32:slices=3:bframes=0:ref=1')
+
+    # Segments of each P picture: (short-term pictures as (delta, used), long-term items, long-term pictures used)
+    def curr_case(lt, plan):
+        def sps(n, *_):
+            if n.value('log2_max_pic_order_cnt_lsb_minus4') != 4:
+                raise ValueError('the long-term items below need 8-bit POC LSBs')
+            sps_sets(n, [st_rps_bits([(1, 1)], [])], lt)
+
+        def slice_fn(n, a, k):
+            if not n.has('short_term_ref_pic_set_sps_flag'):
+                return
+            st, items, _ = plan.get((a, k), (None, '', 0))
+            rps = 'short_term_ref_pic_set_sps_flag=1' if st is None else (
+                F('short_term_ref_pic_set_sps_flag=0 inter_ref_pic_set_prediction_flag=0') + st_rps_bits(st, []))
+            if lt is not None:
+                items = items or ('num_long_term_sps=e0 num_long_term_pics=e0' if lt else 'num_long_term_pics=e0')
+            set_rps(n, F(rps) + F(items))
+        aus = edit(three, (33, sps), ('slice', slice_fn))
+        bad = [set() for _ in aus]
+        for (a, k), (st, _, lt_used) in plan.items():
+            if (st is not None and not any(u for _, u in st)) and lt_used == 0:
+                bad[a].add(k)
+        cases.append((aus, [(0, b) for b in bad]))
+
+    # A short-term picture not used by the current picture and no long-term picture, in the second of three segments
+    curr_case(None, {(1, 1): ([(1, 0)], '', 0)})
+
+    # Long-term pictures from the SPS list and from the header, used or not
+    lsb = "poc_lsb_lt=8'%d used_by_curr_pic_lt_flag=%d delta_poc_msb_present_flag=0"
+    curr_case([(3, 1), (9, 0)], {
+        (1, 0): ([(1, 0)], "num_long_term_sps=e1 num_long_term_pics=e0 lt_idx_sps=1'1 delta_poc_msb_present_flag=0", 0),
+        (1, 1): ([(1, 0)], "num_long_term_sps=e1 num_long_term_pics=e0 lt_idx_sps=1'0 delta_poc_msb_present_flag=0", 1),
+        (1, 2): ([(1, 0)], 'num_long_term_sps=e0 num_long_term_pics=e1 ' + lsb % (5, 1), 1),
+        (2, 0): ([(1, 0)], 'num_long_term_sps=e0 num_long_term_pics=e1 ' + lsb % (5, 0), 0),
+        (2, 2): ([(1, 1)], 'num_long_term_sps=e0 num_long_term_pics=e1 ' + lsb % (6, 0), 0)})
+
+    # Chroma QP offsets: the PPS offsets and each segment's offsets, at the edges of the sums, then the access unit
+    # unchanged with its own PPS
+    base = encode(out, *BASE)
+    for pps, segments in (((-5, 0), ((-12, 0), (-7, 0))), ((0, -5), ((0, -12), (0, -7))),
+                          ((5, 7), ((8, 5), (7, 5))), ((12, -12), ((-12, 12), (1, 0))),
+                          ((-12, 12), ((0, 1), (12, -12))), ((3, -3), ((-12, 12), (12, -12))),
+                          ((-1, 1), ((-12, -11), (12, 11)))):
+        def chroma_slice(n, a, k, segments=segments):
+            n.after('slice_qp_delta', 'slice_cb_qp_offset=s%d slice_cr_qp_offset=s%d' % segments[k])
+        aus = edit(base[:1], (34, lambda n, *_, pps=pps: n.set(
+            'pps_cb_qp_offset=s%d pps_cr_qp_offset=s%d pps_slice_chroma_qp_offsets_present_flag=1' % pps)),
+            ('slice', chroma_slice)) + base[:1]
+        bad = {k for k, offsets in enumerate(segments) if any(
+            not (-12 <= v <= 12 and -12 <= p + v <= 12) for p, v in zip(pps, offsets))}
+        cases.append((aus, [(0, bad), (0, set())]))
+    return cases
