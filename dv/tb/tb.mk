@@ -212,7 +212,7 @@ TOP_TABLE += \
   ps_slots:small:damaged:ps_slots: \
   ps_slots_large:large:damaged:ps_slots: \
   slice_checks:small:damaged:slice_checks:
-TOP_KNOWN += ps_slots ps_slots_large slice_checks
+TOP_TESTS += ps_slots ps_slots_large slice_checks
 
 # Record buffers cut inside the header section and the CTU section, then each job with a whole buffer
 TOP_TABLE += rec_overflow:small:overflow:overflow:
