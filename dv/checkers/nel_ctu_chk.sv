@@ -72,6 +72,8 @@ module nel_ctu_chk (
     input logic [255:0] pu_word0,
     input logic [255:0] pu_word1,
     input logic [  3:0] pu_long,
+    input logic [ 15:0] pu_abs_lead,
+    input logic [ 15:0] pu_abs_suffix,
     input logic [  3:0] mode_late,
     input logic [ 39:0] mode_reg,
     input logic [ 39:0] mode_read,
@@ -178,6 +180,11 @@ module nel_ctu_chk (
   a_pu_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (pu_late && !abort) |=> (pu_slot == pu_slot_last));
+
+  // The mvd suffix lies below its leading one, so the unit may OR the two
+  a_pu_abs_suffix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (pu_abs_lead != 16'd0) |-> (pu_abs_suffix < pu_abs_lead));
 
   logic [39:0] mode_read_last;
   always_ff @(posedge clk) mode_read_last <= mode_read;
@@ -423,6 +430,8 @@ bind nel_ctu nel_ctu_chk u_nel_ctu_chk (
     .pu_word0     (pu_word0),
     .pu_word1     (pu_word1),
     .pu_long      (pu_long),
+    .pu_abs_lead  (u_pu.abs_lead_reg),
+    .pu_abs_suffix(u_pu.abs_suffix_reg),
     .mode_late    ({u_intra.late_mpm_reg, u_intra.late_rem_reg, u_intra.late_chroma_reg,
                     u_intra.late_clear_reg}),
     .mode_reg     ({u_intra.mpm_reg, u_intra.rem_reg, u_intra.chroma_reg}),

@@ -93,8 +93,10 @@ module nel_ctu_pu (
   reg         comp_next;
   reg  [ 3:0] ones_reg;
   reg  [ 3:0] ones_next;
-  reg  [15:0] abs_reg;
-  reg  [15:0] abs_next;
+  reg  [15:0] abs_lead_reg;
+  reg  [15:0] abs_lead_next;
+  reg  [15:0] abs_suffix_reg;
+  reg  [15:0] abs_suffix_next;
   reg  [63:0] mvd_reg;
   reg  [ 1:0] mvp_reg;
   reg  [ 1:0] mvp_next;
@@ -104,8 +106,8 @@ module nel_ctu_pu (
   reg  [ 5:0] byp_rem_next;
   reg  [15:0] byp_val_reg;
   reg  [15:0] byp_val_next;
-  reg  [63:0] word0_reg      [0:3];
-  reg  [63:0] word1_reg      [0:3];
+  reg  [63:0] word0_reg       [0:3];
+  reg  [63:0] word1_reg       [0:3];
   reg  [ 3:0] long_reg;
 
   // Writes of the previous edge, which reach storage one cycle late
@@ -362,11 +364,17 @@ module nel_ctu_pu (
     c1_merge = (phase_reg == PP_MERGE) ? 1'b1 : merge_reg;
   end
 
-  // Magnitude after the abs_mvd_minus2 suffix, EG1 with ones_reg prefix ones
-  wire    [14:0] eg_base = (15'd1 << ones_reg) - 15'd1;
-  wire    [15:0] eg_abs = 16'd2 + {eg_base, 1'b0} + byp_val_fl;
+  // Leading one of the magnitude after an EG1 suffix, 2 + 2 * (2^ones_reg - 1)
+  wire    [15:0] eg_lead = 16'd2 << ones_reg;
+
+  // Form the magnitude in the cycles after the suffix, because the suffix bins resolve late. The
+  // suffix has ones_reg + 1 bits below its leading one, so OR adds them, wrapping as the sum does
+  // after 15 prefix ones.
+  wire    [15:0] abs_mag = abs_lead_reg | abs_suffix_reg;
+  wire           abs_above = abs_mag[15] && (abs_mag[14:0] != 15'd0);
+  wire           abs_edge = abs_mag[15] && (abs_mag[14:0] == 15'd0);
   wire           sign_bit = byp_take[0];
-  wire           abs_over = (abs_reg > 16'd32768) || ((abs_reg == 16'd32768) && !sign_bit);
+  wire           abs_over = abs_above || (abs_edge && !sign_bit);
   wire    [ 1:0] mvd_slot = {list_reg, comp_reg};
 
   // State update at the edge where the operation in S2 fires
@@ -375,24 +383,25 @@ module nel_ctu_pu (
   integer        i;
   reg     [63:0] word0;
   always @(*) begin
-    phase_next     = phase_reg;
-    idx_next       = idx_reg;
-    skip_next      = skip_reg;
-    merge_next     = merge_reg;
-    midx_next      = midx_reg;
-    ipi_next       = ipi_reg;
-    list_next      = list_reg;
-    ref0_next      = ref0_reg;
-    ref1_next      = ref1_reg;
-    gt0_next       = gt0_reg;
-    gt1_next       = gt1_reg;
-    comp_next      = comp_reg;
-    ones_next      = ones_reg;
-    abs_next       = abs_reg;
-    mvp_next       = mvp_reg;
-    byp_unary_next = byp_unary_reg;
-    byp_rem_next   = byp_rem_reg;
-    byp_val_next   = byp_val_reg;
+    phase_next      = phase_reg;
+    idx_next        = idx_reg;
+    skip_next       = skip_reg;
+    merge_next      = merge_reg;
+    midx_next       = midx_reg;
+    ipi_next        = ipi_reg;
+    list_next       = list_reg;
+    ref0_next       = ref0_reg;
+    ref1_next       = ref1_reg;
+    gt0_next        = gt0_reg;
+    gt1_next        = gt1_reg;
+    comp_next       = comp_reg;
+    ones_next       = ones_reg;
+    abs_lead_next   = abs_lead_reg;
+    abs_suffix_next = abs_suffix_reg;
+    mvp_next        = mvp_reg;
+    byp_unary_next  = byp_unary_reg;
+    byp_rem_next    = byp_rem_reg;
+    byp_val_next    = byp_val_reg;
 
     if (fire) begin
       phase_next = sel ? d_phase[1] : d_phase[0];
@@ -434,7 +443,8 @@ module nel_ctu_pu (
           byp_rem_next = byp_rem_reg - {3'd0, byp_used};
           byp_val_next = byp_val_fl;
           if (byp_done) begin
-            abs_next = eg_abs;
+            abs_lead_next   = eg_lead;
+            abs_suffix_next = byp_val_fl;
           end
         end
         PP_MVP:   mvp_next[list_reg] = sel;
@@ -471,7 +481,8 @@ module nel_ctu_pu (
       // Select the component and its magnitude for the next tail
       if (phase_next == PP_EGP || phase_next == PP_SIGN) begin
         if (phase_reg != PP_EGS && phase_reg != PP_EGP) begin
-          abs_next = 16'd1;
+          abs_lead_next = 16'd0;
+          abs_suffix_next = 16'd1;
           comp_next = (phase_reg == PP_SIGN) ? 1'b1 :
                       (phase_reg == PP_GT1X) ? 1'b0 :
                       (phase_reg == PP_GT1Y) ? !gt0_reg[0] : comp_reg;
@@ -517,43 +528,45 @@ module nel_ctu_pu (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      phase_reg     <= PP_MERGE;
-      idx_reg       <= 2'd0;
-      skip_reg      <= 1'b0;
-      merge_reg     <= 1'b0;
-      midx_reg      <= 3'd0;
-      ipi_reg       <= PRED_L0;
-      list_reg      <= 1'b0;
-      ref0_reg      <= 4'd0;
-      ref1_reg      <= 4'd0;
-      gt0_reg       <= 2'b00;
-      gt1_reg       <= 2'b00;
-      comp_reg      <= 1'b0;
-      ones_reg      <= 4'd0;
-      abs_reg       <= 16'd0;
-      mvp_reg       <= 2'b00;
-      byp_unary_reg <= 1'b0;
-      byp_rem_reg   <= 6'd0;
-      byp_val_reg   <= 16'd0;
+      phase_reg      <= PP_MERGE;
+      idx_reg        <= 2'd0;
+      skip_reg       <= 1'b0;
+      merge_reg      <= 1'b0;
+      midx_reg       <= 3'd0;
+      ipi_reg        <= PRED_L0;
+      list_reg       <= 1'b0;
+      ref0_reg       <= 4'd0;
+      ref1_reg       <= 4'd0;
+      gt0_reg        <= 2'b00;
+      gt1_reg        <= 2'b00;
+      comp_reg       <= 1'b0;
+      ones_reg       <= 4'd0;
+      abs_lead_reg   <= 16'd0;
+      abs_suffix_reg <= 16'd0;
+      mvp_reg        <= 2'b00;
+      byp_unary_reg  <= 1'b0;
+      byp_rem_reg    <= 6'd0;
+      byp_val_reg    <= 16'd0;
     end else begin
-      phase_reg     <= phase_next;
-      idx_reg       <= idx_next;
-      skip_reg      <= skip_next;
-      merge_reg     <= merge_next;
-      midx_reg      <= midx_next;
-      ipi_reg       <= ipi_next;
-      list_reg      <= list_next;
-      ref0_reg      <= ref0_next;
-      ref1_reg      <= ref1_next;
-      gt0_reg       <= gt0_next;
-      gt1_reg       <= gt1_next;
-      comp_reg      <= comp_next;
-      ones_reg      <= ones_next;
-      abs_reg       <= abs_next;
-      mvp_reg       <= mvp_next;
-      byp_unary_reg <= byp_unary_next;
-      byp_rem_reg   <= byp_rem_next;
-      byp_val_reg   <= byp_val_next;
+      phase_reg      <= phase_next;
+      idx_reg        <= idx_next;
+      skip_reg       <= skip_next;
+      merge_reg      <= merge_next;
+      midx_reg       <= midx_next;
+      ipi_reg        <= ipi_next;
+      list_reg       <= list_next;
+      ref0_reg       <= ref0_next;
+      ref1_reg       <= ref1_next;
+      gt0_reg        <= gt0_next;
+      gt1_reg        <= gt1_next;
+      comp_reg       <= comp_next;
+      ones_reg       <= ones_next;
+      abs_lead_reg   <= abs_lead_next;
+      abs_suffix_reg <= abs_suffix_next;
+      mvp_reg        <= mvp_next;
+      byp_unary_reg  <= byp_unary_next;
+      byp_rem_reg    <= byp_rem_next;
+      byp_val_reg    <= byp_val_next;
     end
   end
 
@@ -573,7 +586,7 @@ module nel_ctu_pu (
   always @(posedge clk) begin
     late_slot_reg  <= mvd_slot;
     late_sign_reg  <= sign_bit;
-    late_abs_reg   <= abs_reg;
+    late_abs_reg   <= abs_mag;
     late_idx_reg   <= idx_reg;
     late_word0_reg <= word0;
   end
