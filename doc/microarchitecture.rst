@@ -1557,7 +1557,7 @@ are the same as with writes at the bin's own edge.
    * - ``nel_ctu_sao``, ``nel_ctu_intra``, ``nel_ctu_tt`` and
        ``nel_ctu_pu`` phase, element and value registers (such as the SAO
        types, ``prev_intra_luma_pred_flag``, ``merge_flag``,
-       ``inter_pred_idc``, ``ref_idx_lX`` and the mvd magnitude),
+       ``inter_pred_idc``, ``ref_idx_lX`` and the mvd suffix),
        ``nel_ctu_walk`` counters
      - in its cycle
      - the sub-FSM candidates read them, or the next bins of the element
@@ -1731,6 +1731,14 @@ The ``mvd`` bypass bins are decoded as three groups per component: the
 already gives an ``abs_mvd_minus2`` above 32766, so the unit stops there
 with ``MVD_RANGE``. Otherwise the magnitude is checked with the sign, which
 allows -32768 and not +32768.
+
+The suffix bins resolve late in their cycle, so the magnitude is not added
+up there. At the last suffix bin the unit keeps the suffix bits and the
+leading one of the magnitude (``2 << k`` after a prefix of ``k`` ones,
+known from the prefix) in two registers. The magnitude is the OR of the two,
+because the suffix lies below its leading one, and it is formed in the
+cycle of the sign bin, which comes one or more cycles later. The range check
+and the mvd write therefore start from registers, and no cycle is added.
 
 The context operation at a CTU start follows H.265 9.3.1: ``INIT`` at the
 first CTU of a tile; with ``entropy_coding_sync_enabled_flag`` at the first
