@@ -1339,15 +1339,6 @@ module nel_tb;
     end
   endtask
 
-  // Copies of one job, each with its own record buffer and tag
-  function automatic void copy_jobs(nel_job job, int unsigned count, int unsigned first,
-                                    ref nel_job jobs[$]);
-    for (int unsigned i = 0; i < count; i++) begin
-      jobs.push_back(job.copy());
-      jobs[$].name = $sformatf("%s_copy%0d", job.name, first + i);
-    end
-  endfunction
-
   // Dispatch: one, two, four and eight long pictures pushed together on an idle block
   task automatic test_dispatch();
     nel_job jobs[$];
@@ -1363,8 +1354,12 @@ module nel_tb;
       nel_job set[$];
       longint unsigned start = mem.cycle;
       longint unsigned span;
-      copy_jobs(long_job, counts[c], dispatched.size(), set);
-      foreach (set[i]) streams.place(set[i]);
+      // Copy the long picture, each copy with its own record buffer and tag
+      for (int unsigned k = 0; k < counts[c]; k++) begin
+        set.push_back(long_job.copy());
+        set[$].name = $sformatf("%s_copy%0d", long_job.name, dispatched.size() + k);
+        streams.place(set[$]);
+      end
       $display("test dispatch: %0d pictures pushed together", counts[c]);
       run_dispatched(set);
       span = set[$].done_cycle - start;
@@ -1461,7 +1456,8 @@ module nel_tb;
     // pictures, spaced so that each ends before the next is pushed
     foreach (short_jobs[i]) serial.push_back(short_jobs[i]);
     for (int e = 1; e < NUM_ENGINES; e++) begin
-      copy_jobs(long_job, 1, dispatched.size(), serial);
+      serial.push_back(long_job.copy());
+      serial[$].name = $sformatf("%s_copy%0d", long_job.name, dispatched.size());
       streams.place(serial[$]);
       foreach (short_jobs[i]) begin
         serial.push_back(short_jobs[i].copy());
@@ -1497,8 +1493,12 @@ module nel_tb;
     // Fill every engine with a long picture, then give each a short pending picture
     wait_status(32'h0F03_3F3F, 32'h0, 20000, "block idle", value);
     regs.write(REG_CNT_CLEAR, 32'h1);
-    copy_jobs(long_job, NUM_ENGINES, dispatched.size(), together);
-    foreach (together[i]) streams.place(together[i]);
+    // Copy the long picture, each copy with its own record buffer and tag
+    for (int unsigned k = 0; k < NUM_ENGINES; k++) begin
+      together.push_back(long_job.copy());
+      together[$].name = $sformatf("%s_copy%0d", long_job.name, dispatched.size() + k);
+      streams.place(together[$]);
+    end
     for (int e = 0; e < NUM_ENGINES; e++) begin
       together.push_back(short_jobs[e % 3].copy());
       streams.place(together[$]);
