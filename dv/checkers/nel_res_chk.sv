@@ -1,61 +1,64 @@
 // Residual coding owner checker
 `include "nel_defs.vh"
 
-module nel_res_chk #(
-    parameter int EARLY_SAMPLE = 2
-) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        abort,
-    input logic [ 4:0] phase_reg,
-    input logic [ 3:0] s2_op,
-    input logic        s2_fire,
-    input logic        s2_bin,
-    input logic [ 2:0] s2_byp_n,
-    input logic [ 2:0] res_byp_used,
-    input logic        res_byp_done,
-    input logic [ 3:0] res_c0_op,
-    input logic [ 7:0] res_c0_ctx,
-    input logic [ 2:0] res_c0_n,
-    input logic        res_c0_align,
-    input logic [ 3:0] res_c1_op,
-    input logic [ 7:0] res_c1_ctx,
-    input logic [ 2:0] res_c1_n,
-    input logic        res_c1_align,
-    input logic        bypass_align,
-    input logic        align_reg,
-    input logic        codes_reg,
-    input logic        tb_valid,
-    input logic [ 2:0] tb_log2,
-    input logic [ 1:0] tb_cidx,
-    input logic        tb_lower,
-    input logic        tb_ts_allowed,
-    input logic        tb_bypass,
-    input logic        tb_explicit,
-    input logic        tb_implicit,
-    input logic        explicit_reg,
-    input logic        bypass_reg,
-    input logic        ts_flag_reg,
-    input logic        ts_ctx_reg,
-    input logic        implicit_reg,
-    input logic        sdh_reg,
-    input logic        rdpcm_reg,
-    input logic        hide_reg,
-    input logic        sig_ts_reg,
-    input logic        tb_done,
-    input logic        res_err,
-    input logic        res_rec_valid,
-    input logic [63:0] res_rec_data,
-    input logic        res_rec_last,
-    input logic        res_rec_busy,
-    input logic        rec_afull,
-    input logic        close_we,
-    input logic        wb_reg,
-    input logic [ 1:0] bank_free,
-    input logic        pend_valid,
-    input logic        pend_bank_reg,
-    input logic        cur_dc,
-    input logic        stat_wr_en
+module nel_res_chk (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     abort,
+    input logic [              4:0] phase_reg,
+    input logic [              3:0] s2_op,
+    input logic                     s2_fire,
+    input logic                     s2_bin,
+    input logic [              2:0] s2_byp_n,
+    input logic [              2:0] res_byp_used,
+    input logic                     res_byp_done,
+    input logic [              3:0] res_c0_op,
+    input logic [              7:0] res_c0_ctx,
+    input logic [              2:0] res_c0_n,
+    input logic                     res_c0_align,
+    input logic [              3:0] res_c1_op,
+    input logic [              7:0] res_c1_ctx,
+    input logic [              2:0] res_c1_n,
+    input logic                     res_c1_align,
+    input logic                     bypass_align,
+    input logic                     align_reg,
+    input logic                     codes_reg,
+    input logic                     tb_valid,
+    input logic [              2:0] tb_log2,
+    input logic [              1:0] tb_cidx,
+    input logic                     tb_lower,
+    input logic [              1:0] tb_scan,
+    input logic                     tb_ts_allowed,
+    input logic                     tb_bypass,
+    input logic                     tb_sdh,
+    input logic                     tb_ts_ctx,
+    input logic                     tb_explicit,
+    input logic                     tb_implicit,
+    input logic                     rice_persist,
+    input logic [4*`NEL_STAT_W-1:0] stat_coeff,
+    input logic                     explicit_reg,
+    input logic                     bypass_reg,
+    input logic                     ts_flag_reg,
+    input logic                     ts_ctx_reg,
+    input logic                     implicit_reg,
+    input logic                     sdh_reg,
+    input logic                     rdpcm_reg,
+    input logic                     hide_reg,
+    input logic                     sig_ts_reg,
+    input logic                     tb_done,
+    input logic                     res_err,
+    input logic                     res_rec_valid,
+    input logic [             63:0] res_rec_data,
+    input logic                     res_rec_last,
+    input logic                     res_rec_busy,
+    input logic                     rec_afull,
+    input logic                     close_we,
+    input logic                     wb_reg,
+    input logic [              1:0] bank_free,
+    input logic                     pend_valid,
+    input logic                     pend_bank_reg,
+    input logic                     cur_dc,
+    input logic                     stat_wr_en
 );
 
   localparam logic [4:0] P_IDLE = 5'd0;
@@ -310,22 +313,70 @@ module nel_res_chk #(
   a_stat_by_done :
   assert property (@(posedge clk) disable iff (!rst_n || abort) stat_wr_en |-> (phase_reg != P_IDLE));
 
-  // Candidates must not move once the early inputs have settled
-  logic [31:0] cand_early;
-  always @(posedge clk) begin
-    #(EARLY_SAMPLE)
-    cand_early = {
-      res_c0_align, res_c0_op, res_c0_ctx, res_c0_n, res_c1_align, res_c1_op, res_c1_ctx, res_c1_n
-    };
-  end
+  // Candidates move only in a time step in which the clock rises or an early input changes.
+  // A change in any other step follows the late inputs alone (s2_bin, s2_byp_bits, s2_byp_n),
+  // which a testbench shows by driving them in steps of their own. A step is judged when the
+  // next one starts, so the order of events within a step does not matter and no delay is
+  // assumed against the clock period.
+  wire [31:0] cand = {
+    res_c0_align, res_c0_op, res_c0_ctx, res_c0_n, res_c1_align, res_c1_op, res_c1_ctx, res_c1_n
+  };
 
-  always @(negedge clk) begin
-    if (rst_n && !abort && (phase_reg != P_IDLE) && (phase_reg != P_ERR)) begin
-      a_no_late_candidate :
-      assert (cand_early === {
-        res_c0_align, res_c0_op, res_c0_ctx, res_c0_n, res_c1_align, res_c1_op, res_c1_ctx, res_c1_n
-      })
-      else $error("nel_res_chk: candidate changed after the early inputs");
+  // Early inputs: reset, abort, the block fields, StatCoeff, S2 and rec_afull
+  localparam int EARLY_W = 25 + 4 * `NEL_STAT_W;
+  wire [EARLY_W-1:0] early = {
+    rst_n,
+    abort,
+    tb_valid,
+    tb_log2,
+    tb_cidx,
+    tb_lower,
+    tb_scan,
+    tb_ts_allowed,
+    tb_bypass,
+    tb_sdh,
+    tb_ts_ctx,
+    tb_explicit,
+    tb_implicit,
+    rice_persist,
+    bypass_align,
+    stat_coeff,
+    s2_op,
+    s2_fire,
+    rec_afull
+  };
+
+  // State of the current step and the values last seen
+  realtime step_at = -1.0;
+  logic clk_seen;
+  logic [31:0] cand_seen;
+  logic [EARLY_W-1:0] early_seen;
+  logic [31:0] step_cand;
+  bit step_early;
+  bit step_active;
+
+  initial begin
+    forever begin
+      @(clk or early or cand);
+
+      // Judge the step before this one
+      if ($realtime != step_at) begin
+        if (step_at >= 0.0) begin
+          a_no_late_candidate :
+          assert (step_early || !step_active || (cand_seen === step_cand))
+          else $error("nel_res_chk: candidate changed after the early inputs");
+        end
+        step_at = $realtime;
+        step_cand = cand_seen;
+        step_early = 1'b0;
+      end
+
+      // Note a rising clock or an early input change in this step
+      if (((clk === 1'b1) && (clk_seen !== 1'b1)) || (early !== early_seen)) step_early = 1'b1;
+      step_active = rst_n && !abort && (phase_reg != P_IDLE) && (phase_reg != P_ERR);
+      clk_seen = clk;
+      early_seen = early;
+      cand_seen = cand;
     end
   end
 
@@ -357,10 +408,15 @@ bind nel_res nel_res_chk u_nel_res_chk (
     .tb_log2      (tb_log2),
     .tb_cidx      (tb_cidx),
     .tb_lower     (tb_lower),
+    .tb_scan      (tb_scan),
     .tb_ts_allowed(tb_ts_allowed),
     .tb_bypass    (tb_bypass),
+    .tb_sdh       (tb_sdh),
+    .tb_ts_ctx    (tb_ts_ctx),
     .tb_explicit  (tb_explicit),
     .tb_implicit  (tb_implicit),
+    .rice_persist (rice_persist),
+    .stat_coeff   (stat_coeff),
     .explicit_reg (explicit_reg),
     .bypass_reg   (bypass_reg),
     .ts_flag_reg  (ts_flag_reg),
