@@ -20,8 +20,10 @@ module nel_tb;
   logic rst_n;
   logic irq;
 
-  // Use a 10 ns period; the bound checkers sample early inputs a fixed delay after the edge
-  always #5 clk = ~clk;
+  // Run at the rated clock of 450 MHz
+  localparam realtime CLK_PERIOD = 2.222;
+
+  always #(CLK_PERIOD / 2) clk = ~clk;
 
   nel_axil_if axil (.clk(clk));
   nel_axi_if #(ADDR_WIDTH, ID_WIDTH) axi (.clk(clk));
