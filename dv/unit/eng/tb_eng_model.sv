@@ -47,7 +47,7 @@ class eng_stream;
   int err_beat;
   int err_len = 1;
   int err_count;
-  // Time, address and range start of each error response taken
+  // Cycle, address and range start of each error response taken
   longint err_times[$];
   longint unsigned err_addrs[$];
   longint unsigned err_ranges[$];
@@ -114,7 +114,7 @@ class eng_stream;
     if (taken) begin
       beats++;
       if (rd_err) begin
-        err_times.push_back($time);
+        err_times.push_back(now);
         err_addrs.push_back(beat_addr);
         err_ranges.push_back(range_addr[0]);
         drop_all();
@@ -194,7 +194,7 @@ class eng_job;
   bit [31:0] got_err_ctu;
   longint got_bins;
   longint got_cycles;
-  // Output time of the first slice end record with a segment error, -1 if none
+  // Descriptor stream cycle of the first slice end record with a segment error, -1 if none
   longint damage_time = -1;
   // cabac_bypass_alignment_enabled_flag of the picture record
   bit bypass_align;
@@ -318,7 +318,10 @@ module tb_eng_model;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
-  always #5 clk = ~clk;
+  // Run at the rated clock of 450 MHz
+  localparam realtime CLK_PERIOD = 2.222;
+
+  always #(CLK_PERIOD / 2) clk = ~clk;
 
   int passed = 0;
   int failed = 0;
@@ -528,7 +531,7 @@ module tb_eng_model;
             // Note when the picture's first segment error leaves the engine
             if ((pending[0][7:0] == `NEL_REC_SLICE_END) && (pending[0][37:30] != 8'd0) &&
                 (pending[0][37:30] != `NEL_ERR_AXI_READ) && (jobs[open_job].damage_time < 0)) begin
-              jobs[open_job].damage_time = $time;
+              jobs[open_job].damage_time = ds.now;
             end
             foreach (pending[i]) jobs[open_job].got_words.push_back(pending[i]);
             pending.delete();
@@ -1565,7 +1568,7 @@ module tb_eng_model;
     start_none = none_reason;
     start_byp = byp_cycles;
     start_init = init_cycles;
-    start_cycle = $time;
+    start_cycle = ds.now;
     open_job = -1;
     close_count = 0;
     done_count = 0;
@@ -1667,7 +1670,7 @@ module tb_eng_model;
           distance = job.damage_time - err_time;
         end
         $display("%s: first read error at header word %0d, %0d cycles %s its first segment error",
-                 tag, (err_addr - job.rec_base) / 8, distance / 10, order);
+                 tag, (err_addr - job.rec_base) / 8, distance, order);
         // A segment error already written out came first, so the read error cannot be the first.
         // Otherwise either can be first, unless the model has no segment error.
         read_first = !((job.exp_error != 0) && (job.damage_time >= 0) &&
@@ -1846,7 +1849,7 @@ module tb_eng_model;
     $display(
         "stream %s: %s, %0d pictures, %0d skipped by the header path, %0d cycles, %0d descriptor beats",
         name, (stream_failed == 0) ? "passed" : "FAILED", jobs.size(), skipped,
-        ($time - start_cycle) / 10, ds.err_count);
+        ds.now - start_cycle, ds.err_count);
   endtask
 
   initial begin
