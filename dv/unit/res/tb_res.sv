@@ -375,7 +375,7 @@ module tb_res #(
 
     forever begin
       @(posedge clk);
-      #1;
+      #(DRIVE_STEP);
       if (stop_requested) finish_run();
       cycles++;
       idle_cycles++;
@@ -514,9 +514,9 @@ module tb_res #(
       s2_bin = $urandom_range(1);
       s2_byp_bits = $urandom_range(15);
       s2_byp_n = $urandom_range(4, 1);
-      #1;
+      #(DRIVE_STEP);
       cand_early = {c0_align, c0_op, c0_ctx, c0_n, c1_align, c1_op, c1_ctx, c1_n};
-      #1;
+      #(DRIVE_STEP);
 
       // Drive the late inputs from the trace
       byp_avail = 0;
@@ -536,7 +536,7 @@ module tb_res #(
       end else if (active && hold_op != `NEL_OP_NONE) begin
         fail($sformatf("unexpected operation %0d", hold_op));
       end
-      #1;
+      #(DRIVE_STEP);
 
       if (debug) begin
         $display(

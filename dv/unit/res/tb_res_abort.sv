@@ -118,7 +118,7 @@ module tb_res_abort #(
 
     forever begin
       @(posedge clk);
-      #1;
+      #(DRIVE_STEP);
       if (stop_requested) finish_run();
 
       // Drive the early signals of this cycle
@@ -147,7 +147,7 @@ module tb_res_abort #(
       s2_bin = draw(2);
       s2_byp_bits = draw(16);
       s2_byp_n = draw(4) + 1;
-      #1;
+      #(DRIVE_STEP);
       avail = 0;
       if (active && hold_op == `NEL_OP_REG) begin
         drive_regular(ok);
@@ -159,7 +159,7 @@ module tb_res_abort #(
       end else if (active && hold_op != `NEL_OP_NONE) begin
         fail($sformatf("block %0d: unexpected operation %0d", block, hold_op));
       end
-      #1;
+      #(DRIVE_STEP);
       check_align(active && !abort);
 
       if (debug)

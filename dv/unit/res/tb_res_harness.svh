@@ -90,9 +90,13 @@
       .rec_afull    (rec_afull)
   );
 
+  // Clock period, and the step between the drives within a cycle
+  localparam realtime CLK_PERIOD = 10.0;
+  localparam realtime DRIVE_STEP = CLK_PERIOD / 10;
+
   initial begin
     clk = 1'b0;
-    forever #5 clk = ~clk;
+    forever #(CLK_PERIOD / 2) clk = ~clk;
   end
 
   // StatCoeff counters of nel_ctx: registered, one write per cycle
