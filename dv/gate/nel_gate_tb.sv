@@ -211,7 +211,7 @@ module nel_gate_tb;
 
   // Stop a run that hangs on a handshake
   initial begin
-    #5000;
+    repeat (2250) @(posedge clk);
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "gate: time-out");
   end

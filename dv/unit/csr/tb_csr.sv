@@ -767,7 +767,7 @@ module tb_csr;
 
   // Watchdog
   initial begin
-    #(2 * 2000000);
+    repeat (2000000) @(posedge clk);
     $fatal(1, "tb_csr: watchdog expired");
   end
 

@@ -1001,7 +1001,7 @@ module tb_eng_seq;
   end
 
   initial begin
-    #(2 * 2000000);
+    repeat (2000000) @(posedge clk);
     $error("tb_eng_seq: time limit");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $finish;

@@ -620,7 +620,7 @@ module tb_sched #(
 
   // Watchdog
   initial begin
-    #(2 * 3000000);
+    repeat (3000000) @(posedge clk);
     $fatal(1, "tb_sched: watchdog expired");
   end
 
