@@ -186,6 +186,34 @@ the fetch checker. The ``nel_out`` sources send one job at a time, and the
 ``nel_csr`` tag proof drives only the registers that reach the queues. The
 harnesses name the remaining input rules next to their assumptions.
 
+Bound checkers and the clock
+============================
+
+The checkers in ``dv/checkers`` hold on legal input at any clock period,
+because none of them waits a delay after a clock edge. The top-level
+testbench and the engine test (``tb_eng_model``) run at the rated 450 MHz,
+with a ``CLK_PERIOD`` of 2.222 ns. The residual unit tests keep a 10 ns
+clock and drive each cycle in steps of a tenth of the period
+(``DRIVE_STEP``). The other unit testbenches run at 2 ns. Every watchdog and
+time limit of the testbenches counts cycles.
+
+``a_no_late_candidate`` of the residual checker asserts that the candidates
+of ``nel_res`` do not depend on the late inputs (``s2_bin``,
+``s2_byp_bits`` and ``s2_byp_n``). The candidates may change only in a time
+step in which the clock rises or an early input of ``nel_res`` changes, and
+each step is judged when the next one starts, so the order of events within
+a step does not matter. In a zero-delay simulation of the whole engine the
+late inputs change only at the clock edge, so the check can only fail where
+a testbench drives the late inputs in steps of their own. The residual unit
+testbenches (``tb_res`` and ``tb_res_abort``) drive garbage on the late
+inputs together with the early inputs, and the values of the trace one step
+later.
+The check was run against a copy of ``nel_res`` whose ``c0`` context is
+zeroed whenever a regular bin of 1 selects ``c1``, a fault that leaves every
+record right. With the testbench's own candidate check removed from that
+copy, a run of ``tb_res`` on generated blocks fails on this assertion alone
+in the simulator and in Verilator.
+
 Header path test
 ================
 
