@@ -135,12 +135,12 @@ clock. ``make gate`` still simulates a netlist that misses the clock.
 Results
 =======
 
-Every figure below holds for the RTL of revision ``d487642``, which adds
-bypass alignment, unless its row names another revision. Each layout row
-names the revision of its run, at which the unit's RTL was the same as now. Slack is in ps
-and area in um2. Cells are standard cells, with fill and tap cells left out
-of the layout counts. The layout area includes the macros, which take 817.2
-of the 1,854.6 um2 of ``nel_csr``.
+Every figure below holds for the RTL of revision ``9f0fd08`` unless its
+row names another revision. Each layout row names the revision of its run,
+at which the unit's RTL was the same as at ``9f0fd08``. Slack is in ps and
+area in um2. Cells are standard cells, with fill and tap cells left out of
+the layout counts. The layout area includes the macros, which take 817.2 of
+the 1,854.6 um2 of ``nel_csr``.
 
 Full design
 -----------
@@ -156,68 +156,34 @@ Full design
      - slack at 450 MHz
    * - ``make synth``
      - ``nel_top_large``
-     - 505,313
-     - 117,367.1
-     - -19 (missed)
-     - 14
+     - 513,222
+     - 117,838.7
+     - -13 (missed)
+     - 20
    * - ``make gate_netlist``
      - ``nel_top_small``
-     - 188,605
-     - 71,074.1
-     - 41
-     - 74
+     - 189,492
+     - 71,153.1
+     - 16
+     - 49
 
-Both rows were measured on ``a9d2945``, whose port delays carry the clock
-insertion delay, on the RTL of ``d487642``. The small build meets 450 MHz
-with more than the 33 ps asked. Its latest path runs from the residual
-unit's scan register (``u_res.scan_reg``) through the candidate's context
-index to ``s2_state_reg``, a path of S1.
+The small build meets 450 MHz with 16 ps beyond the 33 ps asked. Its
+latest path runs from the coding tree's CU size register
+(``u_ctu.u_ctl.cu_log2_reg``) through the candidate's context index to
+``s2_state_reg``, a path of S1.
 
-The large build misses the 33 ps asked by 19 ps, so ``make synth`` fails.
-Its latest path runs from the byte feed's offset register
-(``u_bin.u_feed.off_reg``) through the decided bypass bits and the
-Exp-Golomb sum of a motion vector difference into the prediction unit's
-magnitude register (``u_ctu.u_pu.abs_reg``), a path of the decided bin.
-The port delays time only the ports of ``nel_top_large``, but synthesis
-draws its cells anew. With the port delays of ``d487642`` the same RTL
-met the clock with 3 ps beyond the margin (508,241 cells, 117,651.8 um2),
-with its latest path from ``u_ctu.u_tt.t_log2_reg`` to ``s2_state_reg``. On
-``28d50a1``, the revision before bypass alignment, the large build kept 2
-ps beyond the margin and the small one 33 ps, and the latest path of the
-large build ran in the residual unit's bypass decoder, from its prefix
-count (``u_res.u_byp.prefix_reg``) to the suffix lengths that it prepares
-for the next cycle.
-
-The first run of ``make synth`` with bypass alignment, on the RTL of
-``91e4561``, missed the 33 ps asked by 69 ps (36 ps short of 450 MHz). Its
-latest path ran in the header path, from the slice header tail's state
-register through the element decode and the 32-bit sum of the long-term
-MSB cycle (``u_hdr.u_seg.u_lt.cycle_reg``), logic that the tool did not
-change. The long-term parser now registers the decoded
-``delta_poc_msb_cycle_lt`` and adds it in a state of its own, one cycle
-later (``d487642``), and the second run gave the figures above.
-
-The first run of ``make synth`` with the transform-skip tools, on
-``b075523``, missed the 33 ps asked by 23 ps. Its latest path ran in the
-header path, from the slice header parser's state register through the
-element decode and the sum and clip of a weighted-prediction chroma offset
-into ``u_pwt.co0_reg``, logic that the tools did not change. The offsets are
-now clipped on their way to the table instead (``9cf6c2d``), and the second
-run gave the figures above. The figures of ``0fd6663``, the revision before
-the tools, were 15 ps beyond the margin for the large build and 3 ps for
-the small one.
-
-On the RTL before the decided bin was taken off the owners' storage
-(``669e0d3``), the large build missed the 33 ps asked by 66 ps, with its
-latest path from the byte feed's offset register through the regular
-decision to the coding tree's above ``cu_skip_flag`` storage. Runs on
-intermediate revisions of the change gave 7 ps beyond the margin, then 14
-and 17 ps short of it, each with another latest path (the residual record
-writer's value word, then the intra mode derivation), before the record
-writer took its slot ranks from registers. The estimate of either build
-moves by some tens of ps when any RTL changes, because synthesis draws its
-cells anew, so a figure holds for its own revision only. The margin of the
-bin loop itself is measured apart (below).
+The large build misses the 33 ps asked by 13 ps, so ``make synth`` fails,
+although the estimate still leaves 20 ps at 450 MHz. Its latest path runs
+from the byte feed's offset register (``u_bin.u_feed.off_reg``) through the
+decided bin and the number of record words that it pushes into the word
+count of the coding tree's record queue (``u_ctu.u_rec.count_reg``), a path
+of the decided bin. The routed engine keeps 267.9 ps on the same path at the
+WC corner (see Bin loop), and the netlist of ``make synth_paths``, which asks
+100 ps of every path from the decoder into the owners, keeps that margin on
+it. The estimate of either build moves by some tens of ps when any RTL
+changes, because synthesis draws its cells anew, so a figure holds for its
+own revision only. The margin of the bin loop itself is measured apart
+(below).
 
 Bin loop
 --------
@@ -305,11 +271,9 @@ below the estimate. The lines tell which paths from the decoder are the
 deepest, not how much they keep. ``make synth`` times its written netlist
 again for them.
 
-The last ``make synth_paths`` row was measured on the RTL of revision
-``d487642``, the one before it on ``28d50a1``, and the rows before those on ``9cf6c2d``, the revision before
-persistent Rice adaptation, on ``669e0d3``, on which the decided
-bin still drove storage that the next candidates do not read, and on
-``0fd6663``, the revision before the transform-skip tools.
+The first row below was measured on ``9f0fd08``. The second comes from
+release 1.0, when ``make synth_paths`` asked for the S2 margin alone, and
+was not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -322,45 +286,13 @@ bin still drove storage that the next candidates do not read, and on
      - area
      - slack (estimate)
    * - ``make synth_paths``
-     - ``669e0d3``
-     - S2 registers of the large build (88) and the decided-bin group
-       (22,368 bits)
-     - 100 and 100
-     - 514,665
-     - 117,159.5
-     - 93
-   * - ``make synth_paths``
-     - ``0fd6663``
-     - S2 registers of the large build (88) and the decided-bin group
-       (16,566 bits)
-     - 100 and 100
-     - 517,239
-     - 117,883.7
-     - 6
-   * - ``make synth_paths``
-     - ``9cf6c2d``
-     - S2 registers of the large build (88) and the decided-bin group
-       (16,586 bits)
-     - 100 and 100
-     - 519,411
-     - 118,291.0
-     - 1
-   * - ``make synth_paths``
-     - ``28d50a1``
-     - S2 registers of the large build (88) and the decided-bin group
-       (16,620 bits)
-     - 100 and 100
-     - 526,279
-     - 118,912.9
-     - 36
-   * - ``make synth_paths``
-     - ``d487642``
+     - ``9f0fd08``
      - S2 registers of the large build (92) and the decided-bin group
-       (16,608 bits)
+       (16,668 bits)
      - 100 and 100
-     - 527,043
-     - 118,995.8
-     - 3
+     - 526,274
+     - 118,925.4
+     - 18
    * - ``make synth_paths PATHS_MARGIN=400``, S2 registers alone
      - ``18d1599``
      - S2 registers of the large build (88)
@@ -369,40 +301,26 @@ bin still drove storage that the next candidates do not read, and on
      - 116,079.6
      - 55
 
-On ``d487642`` the run meets the clock with 3 ps beyond both margins. Its
-latest path runs from the coding tree's phase register
-(``u_ctu.u_ctl.phase_reg``) through the candidate's context index to
-``s2_state_reg``. The S2 group holds four more registers than before, the
-``s2_align_reg`` of each engine. On ``28d50a1`` the run met the clock with 36 ps beyond both margins. Its
-latest path runs from the coding tree's transform size register
-(``u_ctu.u_tt.t_log2_reg``) through the candidate's context index to
-``s2_state_reg``, and the next two, 38.2 and 38.8 ps beyond, start in the
-residual unit's ``k_reg`` and ``scan_reg``.
+The run meets the clock with 18 ps beyond both margins, so every path into
+the S2 registers, and every path from the decoder's registers into an owner
+register, has at least 100 ps to spare at 450 MHz by the estimate. Its
+latest path runs from the residual unit's ``u_res.u_sig.lx_reg`` through the
+candidate's context index to ``s2_state_reg``, and the next two, 28.5 and
+29.6 ps beyond, start in the residual unit's ``scan_reg`` and the coding
+tree's phase register (``u_ctu.u_ctl.phase_reg``). The S2 group holds the
+``s2_align_reg`` of each engine beside the registers of release 1.0.
 
-The runs of ``make synth_paths`` on ``0fd6663`` and ``9cf6c2d`` meet the
-clock beyond both margins, so every path into the S2 registers, and every
-path from the decoder's registers into an owner register, has at least 100
-ps to spare at 450 MHz by the estimate. On ``9cf6c2d`` it does so with 1 ps
-beyond the margins. Its latest path runs from the residual unit's scan
-register (``u_res.scan_reg``) through the candidate's context index to
-``s2_state_reg``, and the next two, 11.6 and 12.1 ps beyond, start in the
-coding tree's CU size and transform-tree phase registers. On ``0fd6663`` the
-latest path ran from the coding tree's ``log2_ctb_reg`` through the
-candidate's context index to ``s2_state_reg``. The new transform-skip
-context of ``sig_coeff_flag`` enters the residual candidate from a register
-set one cycle after ``transform_skip_flag``, so it adds no logic after the
-position decode on that path. The third row comes from release 1.0, when ``make
-synth_paths`` asked for the S2 margin alone, and was not repeated.
-
-The decided-bin group holds 228 registers and 16,620 bits for the four
-engines on ``28d50a1``, and held 226 registers and 16,586 bits on ``9cf6c2d``, 20 bits more than on ``0fd6663``, where it held
-222 registers and about 4,140 bits of each engine, against 221 registers and 5,592 bits on ``669e0d3``. The wide
-record and syntax storage of the coding tree and the residual record banks
-left it (the PU words, the record queue words, the intra modes, the SAO
-fields and the bank levels). Their registers that are left are the phases,
-counters and late-write strobes, which the next candidates read or which
-carry the bin for one cycle. The line buffer of the coding tree
-(``u_nbr.u_line``, 3,072 bits in flip-flops) is still in it, and so are the
+The decided-bin group holds 229 registers and 16,668 bits for the four
+engines, 4,167 bits of each engine. The wide record and syntax storage of
+the coding tree and the residual record banks is not in it (the PU words,
+the record queue words, the intra modes, the SAO fields and the bank
+levels), because it takes the bin a cycle later. The registers in it are
+the phases, counters and late-write strobes, which the next candidates read
+or which carry the bin for one cycle. The prediction unit keeps the leading
+and suffix bits of a motion vector difference in ``abs_lead_reg`` and
+``abs_suffix_reg``, which are in the group, and forms the magnitude from
+them a cycle later in ``late_abs_reg``, which is not. The line buffer of
+the coding tree in flip-flops (``u_nbr.u_line``) is in it, and so are the
 other registers that the fire of S2 enables. The fire depends on the
 decision of a terminate bin and, near the end of the slice data, on the
 shift of a regular bin, so the group reaches beyond the storage that takes
@@ -412,102 +330,72 @@ the bin itself. Every path into the group keeps the 100 ps asked.
    :header-rows: 1
 
    * - unit
-     - registers (``669e0d3``)
-     - bits per engine (``669e0d3``)
-     - registers (``0fd6663``)
-     - bits per engine (``0fd6663``)
+     - registers
+     - bits per engine
    * - ``u_ctu.u_ctl``
-     - 24
-     - 51
      - 25
      - 52
    * - ``u_ctu.u_intra``
-     - 16
-     - 130
      - 19
      - 68
    * - ``u_ctu.u_intra.u_ipm``
-     - 6
-     - 244
      - 3
      - 5
    * - ``u_ctu.u_nbr``
-     - 5
-     - 72
      - 6
      - 51
    * - ``u_ctu.u_nbr.u_line``
      - 2
      - 3,096
-     - 2
-     - 3,096
    * - ``u_ctu.u_pu``
-     - 21
-     - 471
-     - 22
-     - 82
+     - 23
+     - 97
    * - ``u_ctu.u_rec``
-     - 4
-     - 531
      - 4
      - 14
    * - ``u_ctu.u_sao``
-     - 15
-     - 121
      - 18
      - 38
    * - ``u_ctu.u_tt``
-     - 28
-     - 92
-     - 29
-     - 98
+     - 32
+     - 101
    * - ``u_ctu.u_walk``
      - 11
      - 121
-     - 11
-     - 121
    * - ``u_res``
-     - 13
-     - 38
-     - 13
-     - 38
+     - 14
+     - 40
    * - ``u_res.u_byp``
-     - 11
-     - 54
-     - 11
-     - 54
+     - 12
+     - 66
    * - ``u_res.u_byp.u_level``
      - 22
-     - 83
-     - 22
-     - 83
+     - 85
    * - ``u_res.u_byp.u_suffix``
      - 3
      - 84
-     - 3
-     - 93
    * - ``u_res.u_rec``
-     - 13
-     - 170
      - 7
      - 14
    * - ``u_res.u_sig``
      - 27
      - 234
-     - 27
-     - 234
+   * - ``u_res.u_stat``
+     - 1
+     - 1
 
 The summaries of ``make synth`` and ``make synth_paths`` list the three
 paths from the decoder's registers that synthesis times as the deepest. On
-``9cf6c2d``, as on ``0fd6663``, they end in the bypass suffix lengths of the
-residual coding (``u_res.u_byp.u_suffix.length_at``) or in the coding
-tree's record queue. Their slack by path, some -500 to -900 ps, comes from
-ideal clocks and no repair of large fan-outs and says nothing of the margin
-they keep. Layout gives the figures instead. The corner timing of ``make
-pnr`` reports the three worst setup paths from the decoder's range, offset
-and multiple registers and the byte feed's offset register at the WC corner
-of the routed unit. The rows of ``nel_eng`` come from its layout on
-``d487642``, and the row of ``nel_bin`` from ``a9d2945``:
+``9f0fd08`` they end in the residual unit's bypass decoder
+(``u_res.u_byp.risky_reg``, ``u_res.u_byp.rice_hot_reg`` and the suffix
+lengths ``u_res.u_byp.u_suffix.length_at``). Their slack by path, some -860
+to -950 ps, comes from ideal clocks and no repair of large fan-outs and says
+nothing of the margin they keep. Layout gives the figures instead. The
+corner timing of ``make pnr`` reports the three worst setup paths from the
+decoder's range, offset and multiple registers and the byte feed's offset
+register at the WC corner of the routed unit. The rows of ``nel_eng`` come
+from its layout on ``d487642``, and the row of ``nel_bin`` from
+``a9d2945``:
 
 .. list-table::
    :header-rows: 1
