@@ -117,20 +117,21 @@ Gate-level checks
 
 ``make gate`` synthesizes ``nel_top_small`` and simulates the netlist with
 the platform's cell models and the macro models of ``rtl/common/macros``,
-with timing checks off. ``gate_reset`` (``dv/gate/nel_gate_tb.sv``) starts
-every register unknown, holds reset for 16 cycles, checks that every
-control output (the AXI ready and valid signals and ``irq``) is low in
-reset and known in each of the 200 cycles after it, and reads the ``ID``
-register. ``gate_registers`` runs the top-level test ``registers`` on the
-netlist through ``dv/gate/nel_top_gate.sv``, which gives the netlist the
-name and parameters of ``nel_top``. ``gate_natural`` runs the top-level test
-``natural`` on the netlist with the stream set ``gate``: one 64x64 intra
-picture of ``testsrc2`` at QP 37 (one CTU, 5,927 bins), whose records are
-compared word by word with the model. The netlist is synthesized again only
-when the RTL changes. ``make gate_netlist`` runs that synthesis alone, which
-is the quick way to the small build's slack estimate
-(``build/gate/synth/summary.txt``), and fails when the netlist misses the
-clock. ``make gate`` still simulates a netlist that misses the clock.
+with timing checks off, at the rated clock of 2,222 ps. ``gate_reset``
+(``dv/gate/nel_gate_tb.sv``) starts every register unknown, holds reset for
+16 cycles, checks that every control output (the AXI ready and valid signals
+and ``irq``) is low in reset and known in each of the 200 cycles after it,
+and reads the ``ID`` register. ``gate_registers`` runs the top-level test
+``registers`` on the netlist through ``dv/gate/nel_top_gate.sv``, which
+gives the netlist the name and parameters of ``nel_top``. ``gate_natural``
+runs the top-level test ``natural`` on the netlist with the stream set
+``gate``: one 64x64 intra picture of ``testsrc2`` at QP 37 (one CTU, 5,927
+bins), whose records are compared word by word with the model. The netlist
+is synthesized again only when the RTL changes. ``make gate_netlist`` runs
+that synthesis alone, which is the quick way to the small build's slack
+estimate (``build/gate/synth/summary.txt``), and fails when the netlist
+misses the clock. ``make gate`` still simulates a netlist that misses the
+clock.
 
 Results
 =======
@@ -645,11 +646,9 @@ margin back at the BC corner, so a BC hold slack below 10 ps still passes.
 Gate level
 ----------
 
-The small build's netlist of ``a9d2945`` holds 188,605 cells (44,199
-registers, area 71,074.1) and meets the clock with 41 ps to spare beyond
-the 33 ps asked. The simulations below ran on the netlist of ``d487642``,
-synthesized with port delays that lacked the insertion delay, and have not
-been run on the netlist of ``a9d2945``.
+The simulations below ran on the netlist of ``make gate_netlist`` (Full
+design), with the testbenches of revision ``5fa79dc``, whose RTL is that of
+``9f0fd08``.
 
 .. list-table::
    :header-rows: 1
@@ -674,7 +673,7 @@ Not run
 target at the revision that its row names, and a unit was laid out again
 whenever its RTL changed. ``nel_fetch``, ``nel_sched``, ``nel_hdr`` and
 ``nel_eng`` have not been laid out with the insertion delay in the port
-delays, and ``make gate`` has not been run on the netlist of ``a9d2945``.
+delays.
 No KLayout DRC or LVS is run, because the ASAP7 platform gives no sign-off
 deck beyond the router's own checks. The full design is synthesized and
 timed but never laid out. Of the top-level tests, only ``registers`` and
