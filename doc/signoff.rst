@@ -44,7 +44,7 @@ uses one config (``syn/config.mk``, with the unit in ``NEL_UNIT``) and the
 same constraints as synthesis. Units are built with the parameters that
 ``nel_top_small`` and ``nel_eng`` give them (``syn/params.mk``): one engine,
 4096-pixel line buffers, and ``TAIL_OVERLAP`` 1 for ``nel_res``. The
-engine (``nel_eng``, about 80,000 cells after synthesis) is laid out whole with its sequencer, descriptor
+engine (``nel_eng``, about 84,000 cells after synthesis) is laid out whole with its sequencer, descriptor
 reader and byte feed, and its three largest parts (``nel_bin``, ``nel_ctu``
 and ``nel_res``) are also laid out on their own.
 
@@ -395,7 +395,7 @@ nothing of the margin they keep. Layout gives the figures instead. The
 corner timing of ``make pnr`` reports the three worst setup paths from the
 decoder's range, offset and multiple registers and the byte feed's offset
 register at the WC corner of the routed unit. The rows of ``nel_eng`` come
-from its layout on ``d487642``, and the row of ``nel_bin`` from
+from its layout on ``9f0fd08``, and the row of ``nel_bin`` from
 ``a9d2945``:
 
 .. list-table::
@@ -407,29 +407,25 @@ from its layout on ``d487642``, and the row of ``nel_bin`` from
      - WC setup slack
    * - ``nel_eng``
      - ``u_bin.u_feed.off_reg[2]``
-     - ``u_ctu.u_rec.open_reg[2]``
-     - 187.2
-   * - ``nel_eng``
-     - ``u_bin.u_feed.off_reg[2]``
-     - ``u_ctu.u_pu.abs_reg[15]``
-     - 195.2
+     - ``u_ctu.u_rec.open_reg[3]``
+     - 264.0
    * - ``nel_eng``
      - ``u_bin.u_feed.off_reg[2]``
      - ``u_ctu.u_rec.count_reg[3]``
-     - 196.3
+     - 267.9
+   * - ``nel_eng``
+     - ``u_bin.u_feed.off_reg[2]``
+     - ``u_ctu.u_rec.open_reg[0]``
+     - 268.1
    * - ``nel_bin``
      - ``u_feed.off_reg[2]``
      - ``s2_byp_bits[0]`` (port)
      - 348.4
 
-The three of the routed engine end in the coding tree's record and
-prediction unit registers. The path of ``nel_bin`` ends at a port, whose
-output delay has carried the 200 ps insertion delay since ``a9d2945``. On ``28d50a1``, before bypass alignment, the
-three were 228.6, 228.9 and 229.1 ps, from the decoder's
-``mult_ok_reg`` into the byte feed's window, and the worst path of
-``nel_bin`` alone kept 268.4 ps. On ``9cf6c2d`` the three were 214.9, 215.4 and 221.5 ps, into the coding
-tree's record queue and a bypass suffix length of the residual unit, and on
-``0fd6663`` 191.8, 198.7 and 200.6 ps, all into the record queue.
+The three of the routed engine end in the open-record and word counts of
+the coding tree's record queue, the end of the latest path of ``make
+synth``. The path of ``nel_bin`` ends at a port, whose output delay carries
+the 200 ps insertion delay.
 
 With 400 ps asked of the S2 registers at release 1.0, the latest paths of
 the large build all ended in the S2 state register, and their slack at the
@@ -470,31 +466,18 @@ Layout units
 ------------
 
 Each row comes from ``make pnr_UNIT``, the target that ``make pnr`` runs for
-each unit, and every unit passes. ``nel_csr``, ``nel_nal``, ``nel_out``,
-``nel_bin``, ``nel_res`` and ``nel_ctu`` were laid out on ``a9d2945``, with
-the insertion delay in the port delays, the flow's own hold repair alone,
-and ``nel_res`` at ``TAIL_OVERLAP`` 1. Their RTL is that of ``d487642``.
-The worst WC setup path of ``nel_csr``, ``nel_res`` and ``nel_ctu`` starts
-at an input, that of ``nel_nal`` and ``nel_bin`` ends at an output, and that
-of ``nel_out`` runs between registers.
-
-The rows of ``nel_fetch``, ``nel_sched``, ``nel_hdr`` and ``nel_eng`` are
-still from the earlier runs that they name, with port delays that lack the
-insertion delay and with a second hold repair after the clock tree. Their
-setup slack on input paths is up to 200 ps too high, and on output paths
-up to 200 ps too low. Their RTL has not changed since, except
-``rtl/include/nel_defs.vh``, whose new context names, picture record
-fields, counter width and error code ``nel_fetch`` and ``nel_sched`` do not
-use. A unit's figure moves by some tens of ps from one layout to the next.
+each unit, and every unit passes. Every unit was laid out with the
+insertion delay in the port delays, the flow's own hold repair alone, and
+``nel_res`` at ``TAIL_OVERLAP`` 1. The worst WC setup path of ``nel_csr``,
+``nel_fetch``, ``nel_sched`` and ``nel_res`` starts at an input, that of
+``nel_nal``, ``nel_bin`` and ``nel_ctu`` ends at an output, and that of
+``nel_out``, ``nel_hdr`` and ``nel_eng`` runs between registers. A unit's
+figure moves by some tens of ps from one layout to the next.
 
 The layout repairs hold to 10 ps after the clock tree and after global
-routing (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) since ``efaa6b6``.
-With the flow's default of 0, ``nel_hdr`` failed twice on the RTL of
-``28d50a1`` with -0.6 ps of BC hold slack after detailed routing, the
-second time with the margin raised only in the repair after the clock
-tree, which found nothing to repair. The rows of earlier revisions were
-laid out with the margin at 0. Detailed routing takes a few ps of the
-margin back at the BC corner, so a BC hold slack below 10 ps still passes.
+routing (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because detailed
+routing takes a few ps of hold slack back at the BC corner. A BC hold slack
+below 10 ps therefore still passes.
 
 .. list-table::
    :header-rows: 1
@@ -526,14 +509,14 @@ margin back at the BC corner, so a BC hold slack below 10 ps still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_fetch``
-     - ``18d1599``
-     - 25,842
+     - ``9cbc88c``
+     - 19,740
      - 4
-     - 4,126.2
-     - 419.2
-     - 50.7
-     - 1043.7
-     - 14.0
+     - 3,514.0
+     - 856.5
+     - 28.1
+     - 1113.2
+     - 0.8
      - 0
      - 0
      - equivalent, x as don't-care
@@ -552,14 +535,14 @@ margin back at the BC corner, so a BC hold slack below 10 ps still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_sched``
-     - ``e84eefa``
-     - 10,422
+     - ``9cbc88c``
+     - 10,693
      - 0
-     - 1,348.5
-     - 155.7
-     - 31.3
-     - 867.6
-     - 12.1
+     - 1,363.0
+     - 251.2
+     - 53.7
+     - 810.9
+     - 3.0
      - 0
      - 0
      - equivalent, x free
@@ -591,27 +574,27 @@ margin back at the BC corner, so a BC hold slack below 10 ps still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_ctu``
-     - ``a9d2945``
-     - 24,286
+     - ``9f0fd08``
+     - 24,282
      - 0
-     - 3,121.4
-     - 170.4
-     - 49.5
-     - 531.3
-     - 7.6
+     - 3,126.2
+     - 176.4
+     - 50.4
+     - 548.8
+     - 6.8
      - 0
      - 0
      - equivalent, x as don't-care
      - passed
    * - ``nel_hdr``
-     - ``d487642``
-     - 62,284
+     - ``7037546``
+     - 56,641
      - 33
-     - 51,801.6
-     - 177.3
-     - 54.6
-     - 563.4
-     - 13.9
+     - 51,332.9
+     - 219.4
+     - 53.0
+     - 600.3
+     - 12.7
      - 0
      - 0
      - equivalent, x as don't-care
@@ -630,14 +613,14 @@ margin back at the BC corner, so a BC hold slack below 10 ps still passes.
      - equivalent, x free
      - passed
    * - ``nel_eng``
-     - ``d487642``
-     - 96,707
+     - ``9f0fd08``
+     - 93,136
      - 2
-     - 12,583.0
-     - 126.6
-     - 46.1
-     - 598.1
-     - 9.2
+     - 12,280.2
+     - 258.9
+     - 46.4
+     - 741.3
+     - 9.9
      - 0
      - 0
      - equivalent, x as don't-care
@@ -671,10 +654,7 @@ Not run
 
 ``make pnr`` was not run in one piece. Each unit was laid out with its own
 target at the revision that its row names, and a unit was laid out again
-whenever its RTL changed. ``nel_fetch``, ``nel_sched``, ``nel_hdr`` and
-``nel_eng`` have not been laid out with the insertion delay in the port
-delays.
-No KLayout DRC or LVS is run, because the ASAP7 platform gives no sign-off
+whenever its RTL changed. No KLayout DRC or LVS is run, because the ASAP7 platform gives no sign-off
 deck beyond the router's own checks. The full design is synthesized and
 timed but never laid out. Of the top-level tests, only ``registers`` and
 one picture of ``natural`` run on the netlist, because the others take too
