@@ -561,15 +561,10 @@ one result. Before, the bin set the bit ahead of two clear-lowest steps and
 three 16-bit priority encoders.
 
 Both changes keep every cycle as it was. They were chosen by measurement
-on the large build with the synthesis constraints, which ask for 33 ps of
-setup margin beyond the layout's uncertainty (``make synth``). Before them
-the clock was missed by 70 ps, with the latest path from the range register
-into the third base level of the residual list. The quarter decode alone
-left a miss of 61 ps. Taking the LPS offset from the quarter sums as well,
-and resolving the residual list for both greater2 outcomes, met the clock
-with 78 ps to spare, and the latest path now runs from a residual register
-into the S2 state. The small build meets the same constraints with 13 ps to
-spare (``make gate_netlist``).
+on the large build with the synthesis constraints (``make synth``), which
+ask for 33 ps of setup margin beyond the layout's uncertainty. Without them
+the latest path ran from the range register into the third base level of
+the residual list. ``doc/signoff.rst`` gives the current figures.
 
 The bypass path compares ``ivlOffset`` with the next four stream bits
 appended against 1 to 15 times the range. These multiples are registered
