@@ -46,7 +46,7 @@ coverage_off -file "*rtl/eng/nel_ctx.v" -lines 111
 // The state register only holds its named states: `default: state_next = E_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_entry.v" -lines 139
 // The state register only holds its named states: `default: state_next = J_IDLE;`
-coverage_off -file "*rtl/hdr/nel_hdr_job.v" -lines 543
+coverage_off -file "*rtl/hdr/nel_hdr_job.v" -lines 548
 // The state register only holds its named states: `default: state_next = S_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_lt.v" -lines 248
 // The state register only holds its named states: `default: state_next = S_IDLE;`
@@ -54,7 +54,7 @@ coverage_off -file "*rtl/hdr/nel_hdr_pic.v" -lines 502
 // The state register only holds its named states: `default: state_next = P_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_pocs.v" -lines 181
 // The state register only holds its named states: `default: state_next = S_IDLE;`
-coverage_off -file "*rtl/hdr/nel_hdr_pps.v" -lines 480
+coverage_off -file "*rtl/hdr/nel_hdr_pps.v" -lines 483
 // The state register only holds its named states: `default: state_next = P_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_ptl.v" -lines 135
 // The state register only holds its named states: `default: state_next = S_IDLE;`
@@ -66,9 +66,9 @@ coverage_off -file "*rtl/hdr/nel_hdr_scl.v" -lines 320
 // The state register only holds its named states: `default: state_next = S_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_slice.v" -lines 468
 // The state register only holds its named states: `default: state_next = S_IDLE;`
-coverage_off -file "*rtl/hdr/nel_hdr_slice_tail.v" -lines 541
+coverage_off -file "*rtl/hdr/nel_hdr_slice_tail.v" -lines 568
 // The state register only holds its named states: `default: state_next = S_IDLE;`
-coverage_off -file "*rtl/hdr/nel_hdr_sps.v" -lines 642
+coverage_off -file "*rtl/hdr/nel_hdr_sps.v" -lines 645
 // The state register only holds its named states: `default: state_next = L_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_sps_lt.v" -lines 120
 // The state register only holds its named states: `default: state_next = S_IDLE;`
