@@ -1388,10 +1388,10 @@ Results
 -------
 
 The last run of ``make coverage`` was part of a ``make ci`` run at revision
-``acbc348`` (the RTL of ``d487642``) in a fresh clone with an empty
-``HOME`` on eight cores, and took 2,053 s. Its longest groups were
-``test_eng_model`` (1,960 s), ``test_top`` (1,878 s) and
-``test_res_abort_closes`` (1,627 s). Every test passed in Verilator, every
+``44c68cf`` (the RTL of ``9f0fd08``) in a fresh clone with an empty
+``HOME`` on eight cores, and took 1,411 s. Its longest groups were
+``test_eng_model`` (1,359 s), ``test_top`` (1,224 s) and
+``test_res_abort_closes`` (1,026 s). Every test passed in Verilator, every
 cover point of the test plan was hit, and both figures are above the 90%
 goal.
 
@@ -1402,8 +1402,8 @@ goal.
      - lines
      - branches
    * - ``rtl/``
-     - 98.62% (6149/6235)
-     - 94.52% (3053/3230)
+     - 98.62% (6157/6243)
+     - 94.58% (3070/3246)
 
 464 of the 464 cover points were hit, including the stream cover points of
 the random top-level tests. In the header path the missed branches are
@@ -1700,79 +1700,13 @@ the longest groups start first.
 Run time
 --------
 
-The last full ``make ci`` before this arrangement (revision ``426c528``,
-eight cores) took 3,596 s. Its steps ran one after another: lint and elab
-in 44 s, the shared test inputs in 31 s, the tests in 905 s, the mutants
-in 589 s, the proofs in 187 s and the coverage in 1,840 s. The tests
-waited on ``test_top``, which made its stream sets one after another for
-about 250 s, and on ``test_model`` (812 s). The coverage waited on its
-``test_res`` group (1,816 s), while ``test_res_abort`` took 1,180 s,
-``test_top`` 1,011 s and ``test_eng_model`` 973 s.
-
-The parts were timed as coverage groups after the coverage builds, three
-at a time (``make -j3 cov_group_res_gen ... COV_JOBS=3 COV_BUILD_JOBS=2``)
-on a machine shared with other work, with a load average between 7 and 17
-on its eight cores:
-
-.. list-table::
-   :header-rows: 1
-
-   * - coverage group
-     - time
-   * - ``res_gen`` (with the ``tb_res`` build)
-     - 406 s
-   * - ``res_gen_abort``
-     - 198 s
-   * - ``res_ts``
-     - 426 s
-   * - ``res_start``
-     - 397 s
-   * - ``res_model``
-     - 133 s
-   * - ``res_b2b``
-     - 488 s
-   * - ``res_abort_escapes`` (with the ``tb_res_abort`` builds)
-     - 517 s
-   * - ``res_abort_closes``
-     - 745 s
-
-The eight groups took 1,142 s together, and their sum of 3,310 s compares
-with the 2,996 s that ``test_res`` and ``test_res_abort`` took in the last
-full run. The longest part is now shorter than ``test_top``, so the
-coverage step waits on ``test_eng_model`` and on the total work of its
-groups, about 920 s per core by the group times of the last full run.
-``make test_model`` took 336 s with ``MODEL_JOBS=2`` beside 487 s for the
-previous script on the same load, with the same 1,156 checks and the same
-records. ``make test_prereqs`` took 187 s alone and 104 s with ``-j2``,
-and made the same 1,419 files.
-
-The first full ``make ci`` of this arrangement, on ``f50b1bb`` in a fresh
-clone with an empty ``HOME``, took 51 s for lint, about 1,140 s for the
-tests and 1,057 s for the mutants with the proofs beside them (481 s), and
-its coverage step failed: five residual parts stopped at the 600 s limit of
-a Verilator run, because the table logic of ``nel_res_byp_suffix`` was
-evaluated again several times a cycle. On ``842c461``, with that logic in a
-block of its own, a 300-block residual run takes 16.1 s of simulation
-against 63.5 s before. The next ``make ci`` passed lint (48 s), the tests
-(about 1,100 s) and the mutants with the proofs beside them (1,159 s and
-542 s), and its coverage step was still running when these figures were
-written.
-
-From the group figures, and not from a full run, ``make ci`` was estimated at
-about 42 minutes on eight cores: 44 s for lint and elab, about 60 s for the
-shared test inputs, about 700 s for the tests (the suite of ``test_top``
-once its stream sets are made), about 640 s for the mutants with the proofs
-beside them (about 3,800 s of mutant rows and 1,150 s of proofs over eight
-cores), and about 1,050 s for the coverage. That is above the half hour
-that CI aims at. A previous ``make ci`` of 51 minutes used 268 minutes of
-processor time, which is 33.5 minutes spread over eight cores, so the
-present checks cannot finish in half an hour on eight cores, however they
-are arranged.
-
-The ``make ci`` of bypass alignment, on ``acbc348`` in a fresh clone with an
-empty ``HOME``, passed in 4,418 s: lint in 46 s, the tests in about
-1,200 s (``test_model``, now with the CABAC checker before it, ended last),
-the mutants in 1,119 s with the proofs beside them (351 s), and the
-coverage in 2,053 s. The engine test now follows the model's bin trace on
-every stream, which made its coverage group the longest. The run used 498
-minutes of processor time, so it stays well above the half hour aimed at.
+The last ``make ci``, on ``44c68cf`` in a fresh clone with an empty
+``HOME`` on eight cores, passed in 2,568 s: lint and elab in 27 s, the
+tests in about 1,000 s, the mutants in 536 s with the proofs beside them
+(191 s), and the coverage in 1,411 s. The coverage step waits on its
+``test_eng_model`` and ``test_top`` groups. A run of the revision before
+used 498 minutes of processor time, so ``make ci`` cannot finish within the
+half hour aimed at on eight cores, however it is arranged. The residual
+tests run as parts of their own (``test_res_gen``, ``test_res_ts`` and the
+others of ``dv/unit/res/unit.mk``), each a coverage group, so that no group
+waits on the whole residual suite.
