@@ -1151,9 +1151,9 @@ record of every sub-block completed before the error bin is therefore
 written with all its levels, however soon after that sub-block the error
 comes. The record of the sub-block that holds the error bin, or the level
 that raised ``LEVEL_RANGE``, is not written. An ``OVERRUN`` inside PCM
-samples keeps every PCM record whose samples were all read. The whole PU
-records of an inter CU are kept even when its CU record, which is whole
-only at ``rqt_root_cbf``, is not. A segment that ends on a read
+samples keeps every PCM record whose samples were all read. An inter CU's PU
+records are written with its CU record once ``rqt_root_cbf`` is decoded or
+inferred, so an error before it keeps none of them. A segment that ends on a read
 error keeps the whole records of the syntax decoded up to and including the
 cycle in which the error reaches the engine. The coefficient record of a
 sub-block whose last bin is decoded in that cycle is written, and so is a CU
@@ -1337,7 +1337,9 @@ refers to the slot completes with ``HDR_PARAM``.
        offset, ``slice_beta_offset_div2`` or ``slice_tc_offset_div2``
        outside -6 to 6, at least as many entry points as the picture has
        substreams, ``offset_len_minus1`` above 31, an extension length
-       above 256, alignment bits other than a one followed by zeros
+       above 256, alignment bits other than a one followed by zeros, a
+       ``slice_pic_parameter_set_id`` other than that of the picture's first
+       slice segment
      - ``HDR_SLICE``
 
 H.265 allows ``log2_max_transform_skip_block_size_minus2`` only up to
