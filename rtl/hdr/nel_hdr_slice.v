@@ -107,6 +107,9 @@ module nel_hdr_slice (
   localparam S_END = 6'd53;
   localparam S_POST_RPS = 6'd54;
 
+  // Address of a header that failed before slice_segment_address
+  localparam [17:0] ADDR_UNKNOWN = 18'h3FFFF;
+
   reg [5:0] state_reg, state_next;
   reg first_reg, first_next;
   reg [5:0] pps_id_reg, pps_id_next;
@@ -236,7 +239,7 @@ module nel_hdr_slice (
           bad_next      = 1'b0;
           abort_next    = 1'b0;
           err_next      = `NEL_ERR_NONE;
-          addr_next     = 18'd0;
+          addr_next     = ADDR_UNKNOWN;
           dep_next      = 1'b0;
           state_next    = S_FIRST;
         end
