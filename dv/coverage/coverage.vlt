@@ -64,7 +64,7 @@ coverage_off -file "*rtl/hdr/nel_hdr_rps.v" -lines 444
 // The state register only holds its named states: `default: state_next = S_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_scl.v" -lines 320
 // The state register only holds its named states: `default: state_next = S_IDLE;`
-coverage_off -file "*rtl/hdr/nel_hdr_slice.v" -lines 471
+coverage_off -file "*rtl/hdr/nel_hdr_slice.v" -lines 476
 // The state register only holds its named states: `default: state_next = S_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_slice_tail.v" -lines 568
 // The state register only holds its named states: `default: state_next = S_IDLE;`

@@ -113,6 +113,7 @@ module nel_hdr_slice (
   reg [5:0] state_reg, state_next;
   reg first_reg, first_next;
   reg [5:0] pps_id_reg, pps_id_next;
+  reg pps_over_reg, pps_over_next;
   reg [5:0] type_nal_reg, type_nal_next;
   reg [2:0] tid_reg, tid_next;
   reg bad_reg, bad_next;
@@ -199,6 +200,7 @@ module nel_hdr_slice (
     state_next      = state_reg;
     first_next      = first_reg;
     pps_id_next     = pps_id_reg;
+    pps_over_next   = pps_over_reg;
     type_nal_next   = type_nal_reg;
     tid_next        = tid_reg;
     bad_next        = bad_reg;
@@ -250,6 +252,7 @@ module nel_hdr_slice (
         el_valid = 1'b1;
         if (el_done) begin
           first_next = el_value[0];
+          addr_next  = el_value[0] ? 18'd0 : ADDR_UNKNOWN;
           state_next = irap ? S_NO_OUT : S_PPS_ID;
         end
       end
@@ -263,6 +266,7 @@ module nel_hdr_slice (
         el_valid = 1'b1;
         el_kind  = KIND_UE;
         if (el_done) begin
+          pps_over_next = (el_value > 32'd63);
           if (el_value > 32'd63) begin
             pps_id_next = 6'd63;
             state_next  = S_WAIT_GO;
@@ -277,11 +281,12 @@ module nel_hdr_slice (
         if (go_abort) begin
           abort_next = 1'b1;
           state_next = S_END;
-        end else if (go_bad) begin
+        end else if (go_bad || (go && pps_over_reg)) begin
+          // Fail an id above 63 only on the job's answer, so that a second picture is
+          // still caught and the job sees the header end where it waits for it
           fail(`NEL_ERR_HDR_SLICE);
         end else if (go) begin
           dep_next   = 1'b0;
-          addr_next  = 18'd0;
           state_next = first_reg ? S_EXTRA : (dep_enabled ? S_DEP : S_ADDR);
           if (first_reg && extra_bits == 3'd0) begin
             state_next = S_TYPE;
@@ -493,6 +498,7 @@ module nel_hdr_slice (
       state_reg      <= S_IDLE;
       first_reg      <= 1'b0;
       pps_id_reg     <= 6'd0;
+      pps_over_reg   <= 1'b0;
       type_nal_reg   <= 6'd0;
       tid_reg        <= 3'd0;
       bad_reg        <= 1'b0;
@@ -513,6 +519,7 @@ module nel_hdr_slice (
       state_reg      <= state_next;
       first_reg      <= first_next;
       pps_id_reg     <= pps_id_next;
+      pps_over_reg   <= pps_over_next;
       type_nal_reg   <= type_nal_next;
       tid_reg        <= tid_next;
       bad_reg        <= bad_next;
