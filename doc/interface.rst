@@ -969,8 +969,8 @@ Slice end record (0x17)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Word 0: [29:20] slice segment index, [37:30] status, the error code or 0.
-Word 1: [17:0] raster address of the segment's first CTU, [35:18] raster
-address of the last CTU for which a CTU record was written (all ones if
+Word 1: [17:0] raster address of the segment's first CTU, as its slice
+segment record gives it, [35:18] raster address of the last CTU for which a CTU record was written (all ones if
 none), [53:36] raster address of the CTU at which the error was detected
 (all ones if none).
 
