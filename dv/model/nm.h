@@ -285,6 +285,7 @@ typedef struct {
     uint32_t slice_addr;
     int pwt_present;
     int poc_known;
+    int addr_known;
     size_t data_bit;
 } slice_t;
 
@@ -434,7 +435,7 @@ int hdr_vps(bs_t *b);
 int hdr_sps(bs_t *b, sps_t *s);
 int hdr_pps(bs_t *b, pps_t *p);
 int hdr_slice(bs_t *b, slice_t *sh, int nal_type, dec_t *d, const slice_t *prev_indep,
-              const sps_t **sps_out, const pps_t **pps_out, int *err);
+              int pic_pps_id, const sps_t **sps_out, const pps_t **pps_out, int *err);
 void scl_defaults(scl_t *s);
 void strps_derive(strps_t *rps, const strps_t *all, int idx);
 void sps_derive(sps_t *s);

@@ -229,8 +229,10 @@ static void rec_slice(words_t *o, const seg_t *g, int index, const pic_t *P, uin
     if (bad) {
         put(&w.w[0], 63, 1, 1);
         put(&w.w[1], 40, 8, g->err);
-        if (!g->have_addr)
+        if (!g->have_addr) {
             w.w[0] &= ~(((1ull << 19) - 1) << 20);
+            put(&w.w[0], 20, 18, ALL_ONES18);
+        }
         w.w[0] |= 3ull << 8;
         for (i = 0; i < w.n; i++)
             words_push(o, w.w[i]);
@@ -576,7 +578,7 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
                 }
             s2 = cur_sps;
             p2 = cur_pps;
-            hdr_slice(&b, &g->sh, type, d, prev, &s2, &p2, &e);
+            hdr_slice(&b, &g->sh, type, d, prev, apps ? apps->id : -1, &s2, &p2, &e);
             /* A header that needs bits past its NAL end is cut, not illegal */
             if (e == ERR_HDR_SLICE && b.pos > b.nbits)
                 e = ERR_HDR_TRUNC;
@@ -588,7 +590,7 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
             g->rbsp = rbsp;
             g->raw_pos = rpos;
             g->rbsp_len = rl;
-            g->have_addr = e == 0 || g->sh.first_slice || b.pos > 20;
+            g->have_addr = g->sh.addr_known;
 
             /* Mark the segment bad when its data or last substream starts at or past the NAL end */
             if (!e) {
@@ -623,8 +625,6 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
                 asps = &active_sps;
                 apps = &active_pps;
             }
-            if (!e && asps && p2->id != apps->id)
-                g->err = ERR_HDR_SLICE;
             nseg++;
             continue;
         }
@@ -706,12 +706,8 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
     rec_tiles(&job->hdr, P);
     if (sps_copy->scaling_enabled)
         rec_scaling(&job->hdr, pps_copy->scaling_present ? &pps_copy->scl : &sps_copy->scl);
-    for (i = 0; i < nrec; i++) {
+    for (i = 0; i < nrec; i++)
         rec_slice(&job->hdr, &segs[i], i, P, addr, poc);
-        if (segs[i].err)
-            job_error(job, segs[i].err,
-                      segs[i].have_addr ? segs[i].sh.address : 0xFFFFFFFFu);
-    }
     if (hdr_err)
         goto done;
     hdr_err_ctu = job->err_ctu;
@@ -733,10 +729,12 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
             uint32_t first = g->have_addr ? sh->address : ALL_ONES18;
             int status = 0, last_ctu = -1;
             uint32_t err_ctu = ALL_ONES18;
+            /* A bad segment's error counts at its place in segment order */
             if (g->err) {
                 status = g->err;
                 err_ctu = first;
                 rec_slice_end(&job->ctu, i, status, first, ALL_ONES18, err_ctu);
+                job_error(job, status, g->have_addr ? sh->address : 0xFFFFFFFFu);
                 if (!pic_status)
                     pic_status = status;
                 failed_prev = 1;

@@ -894,7 +894,7 @@ int enc_stream(const encp_t *params, bytes_t *out)
             b.out = &rb;
             nal_header(&rb, nal_type);
             b.pos = 16;
-            hdr_slice(&b, sh, nal_type, NULL, &indep, &sp, &pp, &e);
+            hdr_slice(&b, sh, nal_type, NULL, &indep, -1, &sp, &pp, &e);
             bs_flush_writer(&b);
             {
                 int z = 0;

@@ -972,17 +972,25 @@ void tiles_derive(const sps_t *s, const pps_t *p, int *col_bd, int *row_bd)
 
 /* Slice segment header; on failure *err holds the error code */
 int hdr_slice(bs_t *b, slice_t *sh, int nal_type, dec_t *d, const slice_t *prev,
-              const sps_t **sps_out, const pps_t **pps_out, int *err)
+              int pic_pps_id, const sps_t **sps_out, const pps_t **pps_out, int *err)
 {
     const sps_t *s;
     const pps_t *p;
     int i, j, n;
     *err = 0;
     sh->first_slice = bs_u(b, 1, sh->first_slice, "first_slice_segment_in_pic_flag");
+    sh->addr_known = sh->first_slice;
     if (nal_type >= 16 && nal_type <= 23)
         sh->no_output_prior = bs_u(b, 1, sh->no_output_prior, "no_output_of_prior_pics_flag");
     sh->pps_id = bs_ue(b, sh->pps_id, "slice_pic_parameter_set_id");
     if (b->err || sh->pps_id > 63) {
+        *err = ERR_HDR_SLICE;
+        return -1;
+    }
+
+    /* A later segment that names another PPS fails here, before its slot is looked up and
+       before its address, as the header path does */
+    if (pic_pps_id >= 0 && !sh->first_slice && (int)sh->pps_id != pic_pps_id) {
         *err = ERR_HDR_SLICE;
         return -1;
     }
@@ -1020,6 +1028,7 @@ int hdr_slice(bs_t *b, slice_t *sh, int nal_type, dec_t *d, const slice_t *prev,
             sh->dependent = bs_u(b, 1, sh->dependent, "dependent_slice_segment_flag");
         sh->address = bs_u(b, ceil_log2((uint32_t)s->pic_size_ctb), sh->address,
                            "slice_segment_address");
+        sh->addr_known = 1;
         if (sh->address >= (uint32_t)s->pic_size_ctb) {
             *err = ERR_HDR_SLICE;
             return -1;
@@ -1039,6 +1048,7 @@ int hdr_slice(bs_t *b, slice_t *sh, int nal_type, dec_t *d, const slice_t *prev,
         sh->first_slice = first;
         sh->pps_id = pid;
         sh->no_output_prior = nop;
+        sh->addr_known = 1;
     } else {
         for (i = 0; i < p->extra_bits; i++)
             sh->reserved_flags[i] = bs_u(b, 1, sh->reserved_flags[i], "slice_reserved_flag[%d]", i);
