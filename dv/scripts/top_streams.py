@@ -1029,6 +1029,198 @@ def make_slice_checks(args):
     manifest.write(args.manifest)
 
 
+
+# Intra pictures of two to five slice segments under SPS 0 and PPS 0, in which a later segment
+# names another PPS. Each layout is a stream of its own, given as tile-scan addresses with d after
+# a dependent segment. The header path fails such a segment before its address, so its record has
+# an all-ones address, and its slice end record and the completion give no CTU.
+SLICE_PPS_OPTIONS = "--seed 71 --width 128 --height 64 --ctb 16 --max-tb 4 --dep-slices --frames 8"
+SLICE_PPS_LAYOUTS = (("s2", "0,16"), ("s3", "0,8,20"), ("s4", "0,8,12d,20"),
+                     ("s5", "0,8,12d,20,26d"), ("s5d", "0,8,12d,16d,20"))
+MISSING_CTU = 0x0A
+SLICE_DATA_ERRORS = set(range(0x01, 0x0F)) - {MISSING_CTU, 0x0B}
+
+
+def model_records(path):
+    """Header and CTU section records of every job of a model record file, as word lists."""
+    jobs = []
+    section = 0
+    for line in open(path):
+        line = line.strip()
+        if line.startswith("# job"):
+            jobs.append(([], []))
+            section = 0
+        elif line == "# ctu":
+            section = 1
+        elif line and not line.startswith("#") and jobs:
+            jobs[-1][section].append(int(line, 16))
+    records = []
+    for sections in jobs:
+        split = []
+        for words in sections:
+            found = []
+            index = 0
+            while index < len(words):
+                length = 1 + ((words[index] >> 8) & 0xFFF)
+                found.append(words[index:index + length])
+                index += length
+            split.append(found)
+        records.append(split)
+    return records
+
+
+def make_slice_pps(args):
+    streams = {}
+    for name, segments in SLICE_PPS_LAYOUTS:
+        streams[name] = EncodedStream(args, "slice_pps_" + name,
+                                      SLICE_PPS_OPTIONS + " --segments " + segments)
+        counts = set(len(picture) for picture in streams[name].pictures)
+        if counts != {len(segments.split(","))}:
+            raise SystemExit("top_streams: slice_pps_%s has pictures of %s slice segments"
+                             % (name, sorted(counts)))
+    generator = random.Random(args.seed)
+
+    def sets(stream, with_pps5):
+        units = stream.unit(stream.index_of(32)) + stream.sps(0) + stream.pps(0, 0)
+        return units + (stream.pps(5, 0) if with_pps5 else b"")
+
+    def pps(pps_id):
+        return ("slice_pic_parameter_set_id", "slice_pic_parameter_set_id", ue_bits(pps_id))
+
+    def picture(stream, number, changes, drop=()):
+        """Slice segments of a picture under PPS 0, with changes per segment."""
+        units = b""
+        for segment, index in enumerate(stream.pictures[number]):
+            edits = list(changes.get(segment, ()))
+            if not any(edit[0] == "slice_pic_parameter_set_id" for edit in edits):
+                edits.insert(0, pps(0))
+            if segment not in drop:
+                units += stream.unit(index, edits)
+        return units
+
+    def qp_too_high(stream, number, segment):
+        delta = stream.value(stream.pictures[number][segment], "slice_qp_delta")
+        return ("slice_qp_delta", "slice_qp_delta", se_bits(delta + 70))
+
+    def damage_first(stream, number, changes, with_pps5):
+        """A picture whose first segment ends on a slice data error inside its own CTUs."""
+        head = sets(stream, with_pps5)
+        whole = picture(stream, number, changes)
+        first = nal_units(whole)[0]
+        probe = os.path.join(args.out, "probe.bin")
+        for _ in range(20):
+            damaged = head + flip_in(whole, first["payload"] + 24, first["end"] - 4, generator, 3)
+            with open(probe, "wb") as handle:
+                handle.write(damaged)
+            _, _, _, jobs = run_model(args.model, probe, STREAM_BASE)
+            if (len(jobs) == 1 and jobs[0]["error"] in SLICE_DATA_ERRORS
+                    and jobs[0]["err_ctu"] < 8):
+                return damaged
+        raise SystemExit("top_streams: slice_pps finds no slice data error in the first segment")
+
+    # Case name, layout, picture, PPS 5 in the access unit, changes per segment, segments dropped,
+    # index of the bad segment in the access unit, and the earlier error (code, CTU) or None when
+    # the bad segment holds the picture's first error. The slot of PPS 5 is empty until the first
+    # case that writes it, so the cases without it come first.
+    cases = (
+        ("never_second_of_two", "s2", 1, False, {1: [pps(5)]}, (), 1, None),
+        ("never_second_of_four", "s4", 1, False, {1: [pps(5)]}, (), 1, None),
+        ("never_last_of_three", "s3", 1, False, {2: [pps(5)]}, (), 2, None),
+        ("never_last_dependent_of_five", "s5", 1, False, {4: [pps(5)]}, (), 4, None),
+        ("id64_second_of_three", "s3", 2, False, {1: [pps(64)]}, (), 1, None),
+        ("id1000_middle_of_five", "s5", 2, False, {3: [pps(1000)]}, (), 3, None),
+        ("present_second_of_two", "s2", 2, True, {1: [pps(5)]}, (), 1, None),
+        ("present_middle_of_three", "s3", 3, True, {1: [pps(5)]}, (), 1, None),
+        ("present_middle_dependent_of_four", "s4", 2, True, {2: [pps(5)]}, (), 2, None),
+        ("present_last_of_four", "s4", 3, True, {3: [pps(5)]}, (), 3, None),
+        ("present_second_of_five", "s5", 3, True, {1: [pps(5)]}, (), 1, None),
+        ("present_middle_of_five", "s5", 4, True, {3: [pps(5)]}, (), 3, None),
+        ("present_last_dependent_of_five", "s5", 5, True, {4: [pps(5)]}, (), 4, None),
+        ("first_names_5", "s3", 4, True, {0: [pps(5)], 2: [pps(5)]}, (), 1, None),
+        ("slot_written_earlier", "s4", 4, False, {1: [pps(5)]}, (), 1, None),
+        ("never_id9", "s3", 5, False, {1: [pps(9)]}, (), 1, None),
+        ("two_of_five", "s5", 6, True, {1: [pps(5)], 3: [pps(5)]}, (), 1, None),
+        ("dependent_before_dependent", "s5d", 1, True, {2: [pps(5)]}, (), 2, None),
+        ("after_bad_header", "s5", 7, True, {1: [qp_too_high(streams["s5"], 7, 1)], 3: [pps(5)]},
+         (), 3, (HDR_SLICE, 8)),
+        ("after_missing_ctus", "s5", 6, True, {4: [pps(5)]}, (2,), 3, (MISSING_CTU, 12)),
+        ("after_slice_data_error", "s4", 5, True, {3: [pps(5)]}, (), 3, "data"),
+    )
+
+    # Drop the segment before a dependent one for the known-failing set, with the bad segment after
+    if args.set == "slice_pps_dependent_gap":
+        cases = (("dependent_after_gap", "s5", 6, True, {3: [pps(5)]}, (1,), 2, (MISSING_CTU, 8)),)
+
+    # Put a good picture first and one of another layout after each case
+    layouts = [name for name, _ in SLICE_PPS_LAYOUTS]
+    good = streams["s5"]
+    sequence = [sets(good, False) + picture(good, 0, {})]
+    names = ["slice_pps_good_s5_0"]
+    wanted = [ERRORS_OK]
+    for number, (name, layout, picture_number, with_pps5, changes, drop, bad, earlier) in \
+            enumerate(cases):
+        stream = streams[layout]
+        if earlier == "data":
+            unit = damage_first(stream, picture_number, changes, with_pps5)
+            errors = SLICE_DATA_ERRORS
+        else:
+            unit = sets(stream, with_pps5) + picture(stream, picture_number, changes, drop)
+            errors = {earlier[0] if earlier else HDR_SLICE}
+        follower = layouts[number % len(layouts)]
+        follower_number = number % len(streams[follower].pictures)
+        sequence += [unit, sets(streams[follower], False)
+                     + picture(streams[follower], follower_number, {})]
+        names += ["slice_pps_" + name, "slice_pps_good_%s_%d" % (follower, follower_number)]
+        wanted += [errors, ERRORS_OK]
+    manifest = Manifest(args.model)
+    path = os.path.join(args.out, args.set + ".bin")
+    jobs = manifest.add(path, sequence, names, wanted, explicit=True)
+    records = model_records(path + ".records")
+
+    # Require an all-ones address in the model's bad record, no CTU in its slice end record, and
+    # no CTU in the completion when the segment holds the picture's first error
+    for number, (name, layout, _, _, _, drop, bad, earlier) in enumerate(cases):
+        job = jobs[1 + 2 * number]
+        header, ctu = records[1 + 2 * number]
+        segments = [r for r in header if r[0] & 0xFF == 0x04]
+        ends = [r for r in ctu if r[0] & 0xFF == 0x17]
+        wanted_segments = len(dict(SLICE_PPS_LAYOUTS)[layout].split(",")) - len(drop)
+        if len(segments) != wanted_segments or len(ends) != wanted_segments:
+            raise SystemExit("top_streams: slice_pps_%s has %d slice segment and %d slice end "
+                             "records, wanted %d" % (name, len(segments), len(ends),
+                                                     wanted_segments))
+        record = segments[bad]
+        end = ends[bad]
+        statuses = [(r[0] >> 30) & 0xFF for r in ends]
+        problems = []
+        if not (record[0] >> 63) & 1 or (record[1] >> 40) & 0xFF != HDR_SLICE:
+            problems.append("segment %d is not bad with HDR_SLICE" % bad)
+        if (record[0] >> 20) & 0x3FFFF != 0x3FFFF:
+            problems.append("bad record address %x" % ((record[0] >> 20) & 0x3FFFF))
+        if statuses[bad] != HDR_SLICE or (end[1] >> 36) & 0x3FFFF != 0x3FFFF:
+            problems.append("slice end status %02x CTU %x" % (statuses[bad],
+                                                              (end[1] >> 36) & 0x3FFFF))
+        if earlier is None and (job["error"] != HDR_SLICE or job["err_ctu"] != 0xFFFFFFFF):
+            problems.append("completion %02x CTU %x" % (job["error"], job["err_ctu"]))
+        if earlier not in (None, "data") and (job["error"], job["err_ctu"]) != earlier:
+            problems.append("completion %02x CTU %x, wanted %02x CTU %x"
+                            % (job["error"], job["err_ctu"], earlier[0], earlier[1]))
+
+        # Require every good independent segment after the bad one to decode, because a header
+        # error stays in its segment
+        for later in range(bad + 1, len(segments)):
+            if not (segments[later][0] >> 38) & 1 and not (segments[later][0] >> 63) & 1 \
+                    and statuses[later] != 0:
+                problems.append("independent segment %d ends with %02x" % (later, statuses[later]))
+        if problems:
+            raise SystemExit("top_streams: slice_pps_%s: %s" % (name, ", ".join(problems)))
+        log("slice_pps_%s: segment %d bad, completion %02x CTU %x, slice end statuses %s"
+            % (name, bad, job["error"], job["err_ctu"], " ".join("%02x" % s for s in statuses)))
+        manifest.blocks[-1].append("slice_pps %s %d %d" % ("slice_pps_" + name, bad,
+                                                          1 if earlier is None else 0))
+    manifest.write(args.manifest)
+
+
 def make_startup(args):
     manifest = Manifest(args.model)
     for source, config, qp in STARTUP:
@@ -2302,7 +2494,8 @@ def main():
                                         "entry_small", "entry_large", "entry_damaged_small",
                                         "entry_damaged_large", "entry_early_small",
                                         "entry_early_large", "entry_full_large",
-                                        "header_errors", "ps_slots", "slice_checks",
+                                        "header_errors", "ps_slots", "slice_checks", "slice_pps",
+                                        "slice_pps_dependent_gap",
                                         "overflow", "startup", "short_units", "dispatch",
                                         "overrun_sweep", "natural_rext", "natural_rext_gop",
                                         "perf_rext", "large_rext", "aggregate_rext")
@@ -2359,6 +2552,8 @@ def main():
         make_ps_slots(args)
     elif args.set == "slice_checks":
         make_slice_checks(args)
+    elif args.set in ("slice_pps", "slice_pps_dependent_gap"):
+        make_slice_pps(args)
     elif args.set == "overflow":
         make_overflow(args)
     elif args.set == "startup":

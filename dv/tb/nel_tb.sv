@@ -1240,6 +1240,85 @@ module nel_tb;
              board.compared_words);
   endtask
 
+  // Later slice segments that name another PPS, every job compared with the model, and the bad
+  // segment of each case that a slice_pps line of the manifest names read from the records
+  task automatic test_slice_pps();
+    nel_job jobs[$];
+    string manifest, line, name;
+    int fd, segment, first;
+    int bad_segment[string];
+    int first_error[string];
+    int unsigned cases = 0;
+    load_jobs(jobs);
+    if (jobs.size() == 0) return;
+
+    // Read the bad segment of each case and whether it holds the picture's first error
+    void'($value$plusargs("MANIFEST=%s", manifest));
+    fd = $fopen(manifest, "r");
+    while (fd != 0 && $fgets(line, fd))
+      if ($sscanf(line, "slice_pps %s %d %d", name, segment, first) == 3) begin
+        bad_segment[name] = segment;
+        first_error[name] = first;
+      end
+    if (fd != 0) $fclose(fd);
+    check(bad_segment.num() > 0, "manifest names the bad segments");
+
+    // Run every job against the model
+    driver.run(jobs);
+    $display("test %s: %0d jobs and %0d record words compared", test_name, board.compared_jobs,
+             board.compared_words);
+
+    // Check the bad segment of each case in the records that the block wrote
+    foreach (jobs[i]) begin
+      logic [63:0] word, next, third;
+      int unsigned w = 0;
+      int records = 0, ends = 0;
+      string statuses = "";
+      if (!bad_segment.exists(jobs[i].name)) continue;
+      segment = bad_segment[jobs[i].name];
+      cases++;
+
+      // Walk the records that the block wrote, up to the picture end record
+      while (8 * w < jobs[i].rec_size) begin
+        word = mem.peek_word(jobs[i].rec_addr + 8 * w);
+        next = mem.peek_word(jobs[i].rec_addr + 8 * (w + 1));
+        third = mem.peek_word(jobs[i].rec_addr + 8 * (w + 2));
+        if (word[7:0] == 8'h04 && third[49:40] == segment) begin
+          records++;
+          check(word[63] && next[47:40] == 8'h10, $sformatf(
+                "%s: segment %0d marked bad with HDR_SLICE", jobs[i].name, segment));
+          check(word[37:20] == 18'h3FFFF, $sformatf(
+                "%s: bad segment record address %h, all ones", jobs[i].name, word[37:20]));
+        end
+        if (word[7:0] == nel_record_pkg::REC_SLICE_END) begin
+          statuses = $sformatf("%s %h", statuses, word[37:30]);
+          if (word[29:20] == segment) begin
+            ends++;
+            check(word[37:30] == 8'h10, $sformatf(
+                  "%s: slice end status %h, HDR_SLICE", jobs[i].name, word[37:30]));
+            check(next[53:36] == 18'h3FFFF, $sformatf(
+                  "%s: slice end error CTU %h, all ones", jobs[i].name, next[53:36]));
+          end
+        end
+        if (word[7:0] == 8'h18) break;
+        w += 1 + word[19:8];
+      end
+      check(records == 1 && ends == 1, $sformatf(
+            "%s: %0d slice segment and %0d slice end records of segment %0d", jobs[i].name,
+            records, ends, segment));
+
+      // Require the model's completion, whose error CTU is all ones for a first error
+      if (first_error[jobs[i].name])
+        check(jobs[i].completion_match && jobs[i].got_error == 8'h10 &&
+              jobs[i].exp_err_ctu == 32'hFFFF_FFFF, $sformatf(
+              "%s: completion HDR_SLICE with error CTU all ones", jobs[i].name));
+      $display("test %s: %s segment %0d bad, error %h, slice end statuses%s", test_name,
+               jobs[i].name, segment, jobs[i].got_error, statuses);
+    end
+    check(cases == bad_segment.num(), $sformatf(
+          "%0d of %0d cases found among the jobs", cases, bad_segment.num()));
+  endtask
+
   // Jobs of the dispatch checks in submission order, and the checks decided by them
   nel_job dispatched[$];
   int unsigned dispatch_decided;
@@ -1564,6 +1643,7 @@ module nel_tb;
       "selfcheck": test_selfcheck();
       "startup": test_startup();
       "short_units": test_short_units();
+      "slice_pps": test_slice_pps();
       "dispatch": test_dispatch();
       "busy_count": test_busy_count();
       "all": begin

@@ -214,6 +214,18 @@ TOP_TABLE += \
   slice_checks:small:damaged:slice_checks:
 TOP_TESTS += ps_slots ps_slots_large slice_checks
 
+# Later slice segments that name another PPS than the picture's first, each followed by a good job,
+# on both builds
+TOP_TABLE += \
+  slice_pps:small:slice_pps:slice_pps: \
+  slice_pps_large:large:slice_pps:slice_pps:
+TOP_TESTS += slice_pps slice_pps_large
+
+# A dependent segment right after a dropped segment, then a segment that names another PPS; the
+# model skips the dependent segment (DEP_SKIPPED), the design decodes it
+TOP_TABLE += slice_pps_dependent_gap:small:slice_pps:slice_pps_dependent_gap:
+TOP_KNOWN += slice_pps_dependent_gap
+
 # Record buffers cut inside the header section and the CTU section, then each job with a whole buffer
 TOP_TABLE += rec_overflow:small:overflow:overflow:
 TOP_TESTS += rec_overflow
@@ -456,7 +468,7 @@ cov_top: $(TOP_COV_DIR)/Vnel_tb $(foreach t,$(TOP_COV_TESTS),$(call top_manifest
 
 # The coverage build is the small one
 TOP_COV_TESTS := $(filter-out random_large ts_tools_large rice_tools_large align_tools_large short_units_large \
-                   dispatch_large busy_count_large ps_slots_large,$(TOP_COV_TESTS))
+                   dispatch_large busy_count_large ps_slots_large slice_pps_large,$(TOP_COV_TESTS))
 
 # Make the stream sets of test_top with the other shared test inputs, so that make -j test_prereqs
 # makes them side by side instead of test_top making them one after another
