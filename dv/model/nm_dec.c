@@ -725,21 +725,23 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
             seg_t *g = &segs[i];
             slice_t *sh = &g->sh;
             job_date(job);
-            int ts = (int)P->rs2ts[g->err && !g->have_addr ? 0 : sh->address];
+            /* A bad segment's address may lie past the picture, and then it names no CTU */
+            int inside = g->have_addr && sh->address < (uint32_t)total;
+            int ts = (int)P->rs2ts[g->err && !inside ? 0 : sh->address];
             uint32_t first = g->have_addr ? sh->address : ALL_ONES18;
             int status = 0, last_ctu = -1;
             uint32_t err_ctu = ALL_ONES18;
             /* A bad segment's error counts at its place in segment order */
             if (g->err) {
                 status = g->err;
-                err_ctu = first;
+                err_ctu = inside ? first : ALL_ONES18;
                 rec_slice_end(&job->ctu, i, status, first, ALL_ONES18, err_ctu);
-                job_error(job, status, g->have_addr ? sh->address : 0xFFFFFFFFu);
+                job_error(job, status, inside ? sh->address : 0xFFFFFFFFu);
                 if (!pic_status)
                     pic_status = status;
                 failed_prev = 1;
                 aborted = 1;
-                if (g->have_addr && ts > abort_ts)
+                if (inside && ts > abort_ts)
                     abort_ts = ts;
                 continue;
             }

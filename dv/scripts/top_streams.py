@@ -1037,6 +1037,11 @@ def make_slice_checks(args):
 SLICE_PPS_OPTIONS = "--seed 71 --width 128 --height 64 --ctb 16 --max-tb 4 --dep-slices --frames 8"
 SLICE_PPS_LAYOUTS = (("s2", "0,16"), ("s3", "0,8,20"), ("s4", "0,8,12d,20"),
                      ("s5", "0,8,12d,20,26d"), ("s5d", "0,8,12d,16d,20"))
+
+# Pictures of 24 CTUs, whose five address bits can name CTU 30, past the picture
+SLICE_PPS_PAST = ("--seed 71 --width 128 --height 48 --ctb 16 --max-tb 4 --segments 0,8,16 "
+                  "--frames 3")
+SLICE_PPS_PAST_ADDRESS = 30
 MISSING_CTU = 0x0A
 SLICE_DATA_ERRORS = set(range(0x01, 0x0F)) - {MISSING_CTU, 0x0B}
 
@@ -1216,8 +1221,33 @@ def make_slice_pps(args):
             raise SystemExit("top_streams: slice_pps_%s: %s" % (name, ", ".join(problems)))
         log("slice_pps_%s: segment %d bad, completion %02x CTU %x, slice end statuses %s"
             % (name, bad, job["error"], job["err_ctu"], " ".join("%02x" % s for s in statuses)))
-        manifest.blocks[-1].append("slice_pps %s %d %d" % ("slice_pps_" + name, bad,
-                                                          1 if earlier is None else 0))
+        manifest.blocks[-1].append("slice_pps %s %d %d %d" % ("slice_pps_" + name, bad,
+                                                             1 if earlier is None else 0, 0x3FFFF))
+
+    # Add a segment whose slice_segment_address lies past the picture, which keeps its address in
+    # the record and names no CTU either
+    if args.set == "slice_pps":
+        past = EncodedStream(args, "slice_pps_past", SLICE_PPS_PAST)
+        address = ("slice_segment_address", "slice_segment_address",
+                   format(SLICE_PPS_PAST_ADDRESS, "05b"))
+        units = [sets(past, False) + picture(past, number, {1: [address]} if number == 1 else {})
+                 for number in range(3)]
+        path = os.path.join(args.out, "slice_pps_past.bin")
+        names = ["slice_pps_past_good0", "slice_pps_address_past", "slice_pps_past_good2"]
+        jobs = manifest.add(path, units, names, [ERRORS_OK, {HDR_SLICE}, ERRORS_OK], explicit=True)
+        header, ctu = model_records(path + ".records")[1]
+        record = [r for r in header if r[0] & 0xFF == 0x04][1]
+        end = [r for r in ctu if r[0] & 0xFF == 0x17][1]
+        if ((record[0] >> 20) & 0x3FFFF != SLICE_PPS_PAST_ADDRESS or not (record[0] >> 63) & 1
+                or (end[1] >> 36) & 0x3FFFF != 0x3FFFF or jobs[1]["err_ctu"] != 0xFFFFFFFF):
+            raise SystemExit("top_streams: slice_pps_address_past: record address %x, slice end "
+                             "CTU %x, completion CTU %x" % ((record[0] >> 20) & 0x3FFFF,
+                                                             (end[1] >> 36) & 0x3FFFF,
+                                                             jobs[1]["err_ctu"]))
+        log("slice_pps_address_past: address %d, completion %02x CTU %x"
+            % (SLICE_PPS_PAST_ADDRESS, jobs[1]["error"], jobs[1]["err_ctu"]))
+        manifest.blocks[-1].append("slice_pps slice_pps_address_past 1 1 %d"
+                                   % SLICE_PPS_PAST_ADDRESS)
     manifest.write(args.manifest)
 
 

@@ -1245,20 +1245,23 @@ module nel_tb;
   task automatic test_slice_pps();
     nel_job jobs[$];
     string manifest, line, name;
-    int fd, segment, first;
+    int fd, segment, first, address;
     int bad_segment[string];
     int first_error[string];
+    int bad_address[string];
     int unsigned cases = 0;
     load_jobs(jobs);
     if (jobs.size() == 0) return;
 
-    // Read the bad segment of each case and whether it holds the picture's first error
+    // Read the bad segment of each case, whether it holds the picture's first error and the
+    // address of its record
     void'($value$plusargs("MANIFEST=%s", manifest));
     fd = $fopen(manifest, "r");
     while (fd != 0 && $fgets(line, fd))
-      if ($sscanf(line, "slice_pps %s %d %d", name, segment, first) == 3) begin
+      if ($sscanf(line, "slice_pps %s %d %d %d", name, segment, first, address) == 4) begin
         bad_segment[name] = segment;
         first_error[name] = first;
+        bad_address[name] = address;
       end
     if (fd != 0) $fclose(fd);
     check(bad_segment.num() > 0, "manifest names the bad segments");
@@ -1287,8 +1290,9 @@ module nel_tb;
           records++;
           check(word[63] && next[47:40] == 8'h10, $sformatf(
                 "%s: segment %0d marked bad with HDR_SLICE", jobs[i].name, segment));
-          check(word[37:20] == 18'h3FFFF, $sformatf(
-                "%s: bad segment record address %h, all ones", jobs[i].name, word[37:20]));
+          check(word[37:20] == bad_address[jobs[i].name], $sformatf(
+                "%s: bad segment record address %h, expected %h", jobs[i].name, word[37:20],
+                bad_address[jobs[i].name]));
         end
         if (word[7:0] == nel_record_pkg::REC_SLICE_END) begin
           statuses = $sformatf("%s %h", statuses, word[37:30]);
