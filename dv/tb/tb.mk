@@ -221,8 +221,8 @@ TOP_TABLE += \
   slice_pps_large:large:slice_pps:slice_pps:
 TOP_TESTS += slice_pps slice_pps_large
 
-# A dependent segment right after a dropped segment, then a segment that names another PPS; the
-# model skips the dependent segment (DEP_SKIPPED), the design decodes it
+# A dependent segment right after a dropped segment, then a segment that names another PPS. The
+# model skips the dependent segment (DEP_SKIPPED) and the design decodes it.
 TOP_TABLE += slice_pps_dependent_gap:small:slice_pps:slice_pps_dependent_gap:
 TOP_KNOWN += slice_pps_dependent_gap
 
