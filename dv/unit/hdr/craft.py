@@ -1197,3 +1197,48 @@ def slice_checks(encode, out):
             not (-12 <= v <= 12 and -12 <= p + v <= 12) for p, v in zip(pps, offsets))}
         cases.append((aus, [(0, bad), (0, set())]))
     return cases
+
+
+# Later slice segments that name a PPS id other than the picture's: a slot never written, ids above 63, a PPS 5 of
+# the same content earlier in the access unit, and a picture on PPS 63 with a later segment naming 64. Each of these
+# segments fails before slice_segment_address, so its bad record carries an all-ones address.
+def later_pps(encode, out):
+    two = encode(out, *BASE)[:1]
+    five = encode(out, 'craft_five', 'testsrc2=size=320x256:rate=25', 1, 'ctu=32:slices=5:bframes=0')[:1]
+    if sum(nal_type(nal) < 32 for nal, _, _ in five[0]) != 5:
+        raise SystemExit('craft: craft_five does not hold five slice segments')
+
+    def names(aus, ids, pps=None):
+        def slice_fn(n, a, k):
+            if k in ids:
+                n.set('slice_pic_parameter_set_id=e%d' % ids[k])
+
+        def pps_fn(n, *_):
+            n.set('pps_pic_parameter_set_id=e%d' % pps)
+        passes = [('slice', slice_fn)] + ([(34, pps_fn)] if pps is not None else [])
+        return edit(aus, *passes)[0]
+
+    # Copy the access unit's PPS under another id, just after it
+    def with_copy(aus, ids, copy):
+        group = names(aus, ids)
+        at = first(group, 34)
+        nal, unit, _ = aus[0][first(aus[0], 34)]
+        extra = Nal(nal, unit)
+        extra.set('pps_pic_parameter_set_id=e%d' % copy)
+        return group[:at + 1] + [(extra.bytes(), None, None)] + group[at + 1:]
+
+    jobs = [
+        # Slot 5 never written
+        (names(two, {1: 5}), {1}),
+        (names(five, {2: 5, 4: 5}), {2, 4}),
+        # Ids above 63
+        (names(five, {1: 64, 3: 1000}), {1, 3}),
+        # A PPS 5 of the same content earlier in the access unit
+        (with_copy(two, {1: 5}, 5), {1}),
+        (with_copy(five, {1: 5, 2: 5, 3: 5, 4: 5}, 5), {1, 2, 3, 4}),
+        # A picture on PPS 63, whose later segment names 64
+        (names(five, {0: 63, 1: 64, 2: 63, 3: 63, 4: 63}, pps=63), {1}),
+        # The access unit unchanged
+        (list(five[0]), set()),
+    ]
+    return [([au], [(0, bad, bad)]) for au, bad in jobs]

@@ -139,9 +139,11 @@ def check_tools(section, values, job, prefix):
 
 
 # Stop when the model's outcome of a job disagrees with the one the specification gives: the header error, or 0
-# when the job is dispatched, and the slice segments marked bad with HDR_SLICE in the bad record form
+# when the job is dispatched, the slice segments marked bad with HDR_SLICE in the bad record form, and those of
+# them whose header failed before slice_segment_address, whose record carries an all-ones address
 def check_outcome(job, section, outcome, k, prefix):
-    error, bad = outcome
+    error, bad = outcome[:2]
+    unknown = outcome[2] if len(outcome) > 2 else set()
     got = 0 if job['dispatched'] == '1' else int(job['error'], 16)
     if got != error:
         sys.exit('make_streams: job %d of %s: the model gives error %02x, the specification %02x' %
@@ -154,6 +156,10 @@ def check_outcome(job, section, outcome, k, prefix):
                 if length != 3 or (section[pos + 1] >> 40) & 0xFF != 0x10:
                     sys.exit('make_streams: job %d of %s: segment %d is not a bad record with HDR_SLICE' %
                              (k, prefix, segment))
+                address = (section[pos] >> 20) & 0x3FFFF
+                if segment in unknown and address != 0x3FFFF:
+                    sys.exit('make_streams: job %d of %s: segment %d failed before its address, but the model gives '
+                             'address %d' % (k, prefix, segment, address))
                 marked.add(segment)
             segment += 1
         pos += 1 + length
@@ -343,6 +349,9 @@ def main():
     # Parameter-set slots kept across jobs, and slice header checks against the PPS and the reference sets
     write_outcomes(craft.slots, out)
     write_outcomes(craft.slice_checks, out)
+
+    # Later slice segments that name another PPS id
+    write_outcomes(craft.later_pps, out)
 
     # Check the model's parse of the crafted headers, all legal, against ffmpeg's
     compare = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'scripts', 'hdr_compare.py')
