@@ -632,7 +632,8 @@ module tb_eng_seq;
                });
       put_word(a + 8, {16'(n), 8'(segs[k].bad ? 8'h10 : 8'h00), d});
       put_word(a + 16, {14'd0, 10'(k), nal_end});
-      put_word(a + 24, {28'd0, 18'(segs[k].ts), 18'(segs[k].ts)});
+      // Word 3 of a bad record is zero
+      put_word(a + 24, segs[k].bad ? 64'd0 : {28'd0, 18'(segs[k].ts), 18'(segs[k].ts)});
       for (int e = 0; e < n; e += 2) begin
         logic [31:0] o0 = 32'((len * (e + 1)) / (n + 1));
         logic [31:0] o1 = 32'((len * (e + 2)) / (n + 1));
@@ -1023,6 +1024,22 @@ module tb_eng_seq;
     run_case("record FIFO full and header tail", 2);
     hdr_pad = 0;
     rs_ready_pct = 100;
+
+    // Bad records as the picture's first error: whose header failed before its address, so that
+    // the address is all ones, first in the picture and after a good segment, and one inside the
+    // picture. Neither the slice end record nor the completion may take the all-ones address for
+    // a CTU.
+    segs = {mk(18'h3FFFF, 0, 1, 2, -1, 40, 1), mk(0, 0, 0, 12, -1, 120, 3)};
+    run_case("first bad record with an unknown address", 1);
+    segs = {
+      mk(0, 0, 0, 4, -1, 60, 1),
+      mk(18'h3FFFF, 0, 1, 2, -1, 40, 1),
+      mk(4, 1, 0, 2, -1, 40, 1),
+      mk(4, 0, 0, 8, -1, 90, 2)
+    };
+    run_case("later bad record with an unknown address", 1);
+    segs = {mk(0, 0, 0, 4, -1, 60, 1), mk(4, 0, 1, 2, -1, 40, 1), mk(4, 0, 0, 8, -1, 90, 2)};
+    run_case("later bad record with an address inside the picture", 1);
 
     // A good picture after the failures
     segs = {mk(0, 0, 0, 6, -1, 70, 2), mk(6, 0, 0, 6, -1, 70, 1)};
