@@ -776,8 +776,8 @@ first slice data byte or the first byte of its last substream is at or past
 the NAL end, or when ``num_entry_point_offsets`` exceeds the range of
 H.265 clause 7.4.7.1 for the picture. The record of a bad
 segment has words 0 to 3 only (length 3). Word 0 holds the record type, the
-length, ``slice_segment_address``, ``dependent_slice_segment_flag`` and the
-bad flag. Word 1 holds only the error code, word 2 only the NAL end and the
+length, ``slice_segment_address``, ``dependent_slice_segment_flag`` (zero
+when the header failed before it) and the bad flag. Word 1 holds only the error code, word 2 only the NAL end and the
 segment index, and word 3 is zero.
 
 Slice segment back-end fields
