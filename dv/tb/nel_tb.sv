@@ -1513,6 +1513,279 @@ module nel_tb;
           "every engine decoded a pending short picture, %0d did", engines_of(together, 0)));
   endtask
 
+  // Resets of every length from 1 cycle up, in traffic and on an idle block
+  localparam int unsigned RESET_LENGTH_MAX = 12;
+
+  // Resets that met each kind of traffic, and the record buffers that each reset cut off
+  int unsigned resets_done;
+  int unsigned resets_header_reads;
+  int unsigned resets_engine_reads;
+  int unsigned resets_writes;
+  int unsigned resets_engines_busy;
+  int unsigned resets_header_busy;
+  int unsigned cut_regions[$];
+  longint unsigned cut_cycles[$];
+  string cut_names[$];
+  longint unsigned reset_end_cycle;
+
+  // Every register that reset gives a value, with the tag written by the first access if any
+  task automatic check_reset_state(logic [31:0] tag, string where);
+    logic [11:0] counters[7] = '{
+        ENG_BUSY, ENG_REG_BINS, ENG_BYP_BINS, ENG_TRM_BINS, ENG_PF_STALL, ENG_FD_STALL, ENG_RC_STALL
+    };
+    string counter_names[7] = '{
+        "ENG_BUSY", "ENG_REG_BINS", "ENG_BYP_BINS", "ENG_TRM_BINS", "ENG_PF_STALL", "ENG_FD_STALL",
+        "ENG_RC_STALL"
+    };
+    expect_reg(REG_ID, 32'h4E45_4C43, {where, ": ID"});
+    expect_reg(REG_BUILD, {8'h01, 8'd64, 8'd16, 8'(NUM_ENGINES)}, {where, ": BUILD"});
+    expect_reg(REG_MAX_SIZE, {16'(MAX_PIC_HEIGHT), 16'(MAX_PIC_WIDTH)}, {where, ": MAX_SIZE"});
+    expect_reg(REG_STATUS, 32'h0, {where, ": STATUS"});
+    expect_reg(REG_ERR_STICKY, 32'h0, {where, ": ERR_STICKY"});
+    expect_reg(REG_IRQ_EN, 32'h0, {where, ": IRQ_EN"});
+    expect_reg(REG_IRQ_STATUS, 32'h0, {where, ": IRQ_STATUS"});
+    expect_reg(REG_CMD_BS_LO, 32'h0, {where, ": CMD_BS_LO"});
+    expect_reg(REG_CMD_BS_HI, 32'h0, {where, ": CMD_BS_HI"});
+    expect_reg(REG_CMD_BS_LEN, 32'h0, {where, ": CMD_BS_LEN"});
+    expect_reg(REG_CMD_REC_LO, 32'h0, {where, ": CMD_REC_LO"});
+    expect_reg(REG_CMD_REC_HI, 32'h0, {where, ": CMD_REC_HI"});
+    expect_reg(REG_CMD_REC_SIZE, 32'h0, {where, ": CMD_REC_SIZE"});
+    expect_reg(REG_CMD_TAG, tag, {where, ": CMD_TAG"});
+    expect_reg(REG_CPL_INFO, 32'h0, {where, ": CPL_INFO"});
+    expect_reg(REG_CPL_ERR_CTU, 32'h0, {where, ": CPL_ERR_CTU"});
+    expect_reg(REG_CPL_BYTES, 32'h0, {where, ": CPL_BYTES"});
+    expect_reg(REG_CPL_BINS, 32'h0, {where, ": CPL_BINS"});
+    expect_reg(REG_CPL_CYCLES, 32'h0, {where, ": CPL_CYCLES"});
+    expect_reg(REG_CPL_REC_BYTES, 32'h0, {where, ": CPL_REC_BYTES"});
+    for (int e = 0; e < NUM_ENGINES; e++)
+      foreach (counters[c])
+        expect_reg(eng_reg(e, counters[c]), 32'h0, $sformatf(
+                   "%s: engine %0d %s", where, e, counter_names[c]));
+    check(irq == 0, $sformatf("%s: irq low", where));
+  endtask
+
+  // Hold rst_n low for exactly LENGTH rising edges, then present an access in the first cycle
+  // after it: a read of STATUS, a write of CMD_TAG or a push of the zeroed staging registers
+  task automatic reset_and_check(int unsigned length, int unsigned kind, string where);
+    string names[3] = '{"read of STATUS", "write of CMD_TAG", "push"};
+    logic [31:0] tag = 0;
+    logic [31:0] value;
+    nel_completion done;
+    int unsigned edges = 0;
+    int unsigned low_edges = 0;
+    bit seen = 0;
+    resets_done++;
+
+    // Count the edges that sample rst_n low
+    fork
+      begin
+        @(posedge clk);
+        while (!rst_n) begin
+          low_edges++;
+          @(posedge clk);
+        end
+      end
+    join_none
+    apply_reset(length);
+    reset_end_cycle = mem.cycle;
+
+    // Count the edges up to the first handshake of the register slave
+    fork
+      begin
+        while (!seen && edges < 8) begin
+          @(posedge clk);
+          edges++;
+          seen = (axil.arvalid && axil.arready) || (axil.awvalid && axil.awready) ||
+              (axil.wvalid && axil.wready);
+        end
+      end
+      begin
+        case (kind)
+          0: begin
+            regs.read(REG_STATUS, value);
+            check(value == 32'h0, $sformatf("%s: first-cycle read of STATUS %h", where, value));
+          end
+          1: begin
+            tag = 32'h0000_A500 | length;
+            regs.write(REG_CMD_TAG, tag);
+          end
+          default: regs.write(REG_CMD_PUSH, 32'h1);
+        endcase
+      end
+    join
+    $display(
+        "test reset_lengths: %s: rst_n low on %0d edges, %s in the first cycle after reset, accepted on edge %0d",
+        where, low_edges, names[kind], edges);
+    check(low_edges == length, $sformatf("%s: rst_n low on %0d edges", where, low_edges));
+    check(seen && edges == 2, $sformatf(
+          "%s: first-cycle %s accepted on the second edge after reset, seen %0d at edge %0d", where,
+          names[kind], seen, edges));
+
+    // A job of length 0 completes with no slice, with the reset values of the staging registers
+    if (kind == 2) begin
+      driver.pop(done);
+      check(done.tag == 0 && done.error == ERR_NO_SLICE && done.engine == 15 &&
+                done.err_ctu == 32'hFFFF_FFFF && done.bytes == 0 && done.bin_count == 0 &&
+                done.cycles == 0 && done.rec_bytes == 0, $sformatf(
+            "%s: pushed zero staging job completes with tag %0d error %h engine %0d ctu %h bytes %0d bins %0d cycles %0d record bytes %0d",
+            where, done.tag, done.error, done.engine, done.err_ctu, done.bytes, done.bin_count,
+            done.cycles, done.rec_bytes));
+    end
+    check_reset_state(tag, where);
+  endtask
+
+  // Push the first jobs of the stream and reset at a swept cycle while they are in flight
+  task automatic reset_in_traffic(nel_job jobs[$], int unsigned length, bit late,
+                                  int unsigned kind);
+    nel_job set[$];
+    int unsigned count = late ? 2 * NUM_ENGINES + 2 : NUM_ENGINES + 1;
+    string phases[2] = '{"early", "late"};
+    string where = $sformatf("length %0d %s traffic", length, phases[late]);
+    int unsigned point, step;
+    int unsigned pushed = 0;
+    int unsigned popped = 0;
+    int unsigned header_reads = 0;
+    int unsigned engine_reads = 0;
+    int unsigned writes;
+    logic [31:0] status = 0;
+    for (int unsigned k = 0; k < count; k++) begin
+      set.push_back(jobs[k].copy());
+      set[$].name = $sformatf("%s_len%0d_%s", jobs[k].name, length, phases[late]);
+      streams.place(set[$]);
+    end
+
+    // Sweep the early point over the first header reads, header records and engine start, and
+    // the late one over the decoding
+    if (late) begin
+      step = (5600 * ((count + NUM_ENGINES - 1) / NUM_ENGINES) - 3600) / RESET_LENGTH_MAX;
+      point = 2600 + (length - 1) * step + seed_draw(length, 2) % step;
+    end else begin
+      point = 100 + (length - 1) * 190 + seed_draw(length, 1) % 190;
+    end
+
+    // Push and collect in threads of their own, and stop both at the point
+    fork
+      begin
+        fork
+          begin
+            foreach (set[i]) begin
+              set[i].push_cycle = mem.cycle;
+              regs.push_job(set[i]);
+              last_progress = mem.cycle;
+              pushed++;
+            end
+          end
+          driver.collect(set);
+        join_none
+        repeat (point) @(posedge clk);
+
+        // Take the register bus in the late case, so that STATUS can be read before reset. The
+        // early reset cuts whatever access is under way.
+        if (late) regs.lock();
+        disable fork;
+      end
+    join
+    foreach (set[i]) if (set[i].done_cycle != 0) popped++;
+    if (late) begin
+      regs.busy = 0;
+      regs.read(REG_STATUS, status);
+    end
+
+    // Note the bursts outstanding at the reset
+    for (int id = 0; id < NUM_IDS; id++) begin
+      if (id == 0) header_reads += mem.rd_addr[id].size();
+      else engine_reads += mem.rd_addr[id].size();
+    end
+    writes = mem.aw_addr.size() + mem.b_id.size();
+    $display(
+        "test reset_lengths: %s: reset %0d cycles after the first push, %0d of %0d jobs pushed, %0d completed, status %h, read bursts outstanding %0d header %0d engine, write bursts %0d, at %0t",
+        where, point, pushed, count, popped, status, header_reads, engine_reads, writes, $time);
+    if (late)
+      check(status[5:0] != 0 || status[13:8] != 0, $sformatf(
+            "%s: jobs in flight at the reset, status %h", where, status));
+    else
+      check(pushed > popped, $sformatf(
+            "%s: jobs in flight at the reset, %0d pushed, %0d completed", where, pushed, popped));
+    if (header_reads > 0) resets_header_reads++;
+    if (engine_reads > 0) resets_engine_reads++;
+    if (writes > 0) resets_writes++;
+    if (status[27:24] != 0) resets_engines_busy++;
+    if (status[17]) resets_header_busy++;
+
+    reset_and_check(length, kind, where);
+    foreach (set[i]) begin
+      cut_regions.push_back(set[i].region);
+      cut_cycles.push_back(reset_end_cycle);
+      cut_names.push_back(set[i].name);
+    end
+  endtask
+
+  // Decode one picture, wait until the block is idle, then reset
+  task automatic reset_when_idle(nel_job jobs[$], int unsigned length, int unsigned kind);
+    nel_job one[$];
+    logic [31:0] value;
+    string where = $sformatf("length %0d idle", length);
+    one.push_back(jobs[0].copy());
+    one[0].name = $sformatf("%s_len%0d_idle", jobs[0].name, length);
+    streams.place(one[0]);
+    driver.run(one);
+    wait_status(32'h0F03_3F3F, 32'h0, 20000, {where, ": block idle after one picture"}, value);
+    repeat (seed_draw(length, 3) % 64) @(posedge clk);
+    $display("test reset_lengths: %s: reset after one decoded picture, at %0t", where, $time);
+    reset_and_check(length, kind, where);
+  endtask
+
+  // Reset lengths: each length in early and late traffic and on an idle block, and after the
+  // three resets the stream decoded again against the model
+  task automatic test_reset_lengths();
+    nel_job jobs[$];
+    int unsigned later_writes = 0;
+    load_jobs(jobs);
+    if (jobs.size() < 16) begin
+      check(0, "reset lengths test needs 16 jobs");
+      return;
+    end
+    for (int unsigned length = 1; length <= RESET_LENGTH_MAX; length++) begin
+      nel_job again[$];
+      int unsigned count = NUM_ENGINES + 2 + length % 3;
+      $display("test reset_lengths: reset of %0d cycles", length);
+      reset_in_traffic(jobs, length, 0, (length - 1) % 3);
+      reset_in_traffic(jobs, length, 1, length % 3);
+      reset_when_idle(jobs, length, (length + 1) % 3);
+
+      // Decode the first access units again and compare every record and completion
+      for (int unsigned k = 0; k < count; k++) begin
+        again.push_back(jobs[k].copy());
+        again[$].name = $sformatf("%s_len%0d_again", jobs[k].name, length);
+        streams.place(again[$]);
+      end
+      $display("test reset_lengths: length %0d: decode %0d access units again", length, count);
+      driver.run(again);
+    end
+
+    // No record buffer cut off by a reset is written after it
+    foreach (cut_regions[i]) begin
+      if (mem.allow_last[cut_regions[i]] > cut_cycles[i]) begin
+        later_writes++;
+        $display("test reset_lengths: %s written at cycle %0d, after its reset at cycle %0d",
+                 cut_names[i], mem.allow_last[cut_regions[i]], cut_cycles[i]);
+      end
+    end
+    check(later_writes == 0, $sformatf(
+          "%0d of %0d record buffers cut off by a reset written after it", later_writes,
+          cut_regions.size()));
+
+    $display(
+        "test reset_lengths: %0d resets, with header reads outstanding %0d, engine reads %0d, write bursts %0d, header path busy %0d, an engine busy %0d",
+        resets_done, resets_header_reads, resets_engine_reads, resets_writes, resets_header_busy,
+        resets_engines_busy);
+    check(resets_header_reads > 0 && resets_engine_reads > 0 && resets_writes > 0 &&
+              resets_engines_busy > 0,
+          "resets met header reads, engine reads, record writes and busy engines");
+    $display("test reset_lengths: %0d jobs and %0d record words compared", board.compared_jobs,
+             board.compared_words);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     mem = new(axi);
@@ -1566,6 +1839,7 @@ module nel_tb;
       "short_units": test_short_units();
       "dispatch": test_dispatch();
       "busy_count": test_busy_count();
+      "reset_lengths": test_reset_lengths();
       "all": begin
         test_registers();
         test_queues();

@@ -334,6 +334,13 @@ TOP_TABLE += \
   busy_count_large:large:busy_count:dispatch:+READ_LATENCY=50;+READ_JITTER=0;+NO_BACKPRESSURE
 TOP_TESTS += short_units short_units_large dispatch_large busy_count busy_count_large
 
+# Resets of 1 to 12 cycles in early and late traffic and on an idle block after one picture, each
+# followed by an access in its first cycle, the reset values of the registers and a new decode
+TOP_TABLE += \
+  reset_lengths:small:reset_lengths:ring: \
+  reset_lengths_large:large:reset_lengths:ring:
+TOP_TESTS += reset_lengths reset_lengths_large
+
 # Run one test in the simulator: name
 top_run = mkdir -p $(TB_LOGS) && \
   $(call top_stream_check,$(1),rm -rf $(call top_stream_dir,$(1)) && mkdir -p $(call top_stream_dir,$(1)) &&) \
@@ -456,7 +463,7 @@ cov_top: $(TOP_COV_DIR)/Vnel_tb $(foreach t,$(TOP_COV_TESTS),$(call top_manifest
 
 # The coverage build is the small one
 TOP_COV_TESTS := $(filter-out random_large ts_tools_large rice_tools_large align_tools_large short_units_large \
-                   dispatch_large busy_count_large ps_slots_large,$(TOP_COV_TESTS))
+                   dispatch_large busy_count_large ps_slots_large reset_lengths_large,$(TOP_COV_TESTS))
 
 # Make the stream sets of test_top with the other shared test inputs, so that make -j test_prereqs
 # makes them side by side instead of test_top making them one after another
