@@ -1523,6 +1523,7 @@ module nel_tb;
   int unsigned resets_writes;
   int unsigned resets_engines_busy;
   int unsigned resets_header_busy;
+  int unsigned resets_cut_access;
   int unsigned cut_regions[$];
   longint unsigned cut_cycles[$];
   string cut_names[$];
@@ -1686,6 +1687,7 @@ module nel_tb;
       end
     join
     foreach (set[i]) if (set[i].done_cycle != 0) popped++;
+    if (!late && regs.busy) resets_cut_access++;
     if (late) begin
       regs.busy = 0;
       regs.read(REG_STATUS, status);
@@ -1776,9 +1778,9 @@ module nel_tb;
           cut_regions.size()));
 
     $display(
-        "test reset_lengths: %0d resets, with header reads outstanding %0d, engine reads %0d, write bursts %0d, header path busy %0d, an engine busy %0d",
+        "test reset_lengths: %0d resets, with header reads outstanding %0d, engine reads %0d, write bursts %0d, header path busy %0d, an engine busy %0d, a register access cut %0d",
         resets_done, resets_header_reads, resets_engine_reads, resets_writes, resets_header_busy,
-        resets_engines_busy);
+        resets_engines_busy, resets_cut_access);
     check(resets_header_reads > 0 && resets_engine_reads > 0 && resets_writes > 0 &&
               resets_engines_busy > 0,
           "resets met header reads, engine reads, record writes and busy engines");
