@@ -84,100 +84,113 @@ module nel_bin_chk (
     end
   end
 
+  // Disable on the sampled rst_n. It is released at a clock edge, and disable iff reads current
+  // values, so the last reset edge would otherwise start attempts on values sampled in reset.
+
   // Check the state carried into S2, forwarded or read
   a_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s2_op == `NEL_OP_REG |-> s2_state == shadow_work[s2_ctx]);
 
   // Keep the range in 256 to 510 after every renormalization
   a_range :
-  assert property (@(posedge clk) disable iff (!rst_n) armed |-> ade_range >= 9'd256 && ade_range <= 9'd510);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      armed |-> ade_range >= 9'd256 && ade_range <= 9'd510);
 
   // Fire only with a valid operation
   a_fire_op :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_fire |-> s2_op <= `NEL_OP_DEP_LOAD);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s2_fire |-> s2_op <= `NEL_OP_DEP_LOAD);
 
   a_reg_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_op == `NEL_OP_REG |-> s2_ctx < NUM_CTX);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s2_op == `NEL_OP_REG |-> s2_ctx < NUM_CTX);
 
   a_trm_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s2_op == `NEL_OP_TRM |-> s2_ctx <= `NEL_TRM_PCM);
 
   a_byp_n :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s2_op == `NEL_OP_BYP |-> s2_n >= 3'd1 && s2_n <= 3'd4);
 
   a_byp_used :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s2_fire && s2_op == `NEL_OP_BYP |-> byp_used >= 3'd1 && byp_used <= s2_byp_n);
 
   a_byp_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_op == `NEL_OP_BYP |-> s2_byp_n <= s2_n);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s2_op == `NEL_OP_BYP |-> s2_byp_n <= s2_n);
 
   // Hold the multiples of the range whenever they are marked valid
   a_mult_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) mult_ok |-> mult_match(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) mult_ok |-> mult_match(
       mult_flat, ade_range
   ));
 
   // Take an aligned operation as a bypass operation with the multiples of 256
   a_align_byp :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_align |-> s2_op == `NEL_OP_BYP);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s2_align |-> s2_op == `NEL_OP_BYP);
 
   a_align_mult :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_align |-> mult_match(mult_flat, 9'd256));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s2_align |-> mult_match(mult_flat, 9'd256));
 
   // Resolve the least of n, 4 and the bits buffered, from bits 7 to 4 of the offset
   a_align_n :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s2_align |-> s2_byp_n == ((fd_bits < {3'b000, s2_n}) ? fd_bits[2:0] : s2_n));
 
   a_align_bins :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s2_align && ade_offset < 9'd256 |-> s2_byp_bits == ade_offset[7:4]);
 
   // Never fire an aligned operation with the offset at 256 or above, and raise ALIGN_OFFSET
   a_align_fire :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_fire && s2_align |-> ade_offset < 9'd256);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s2_fire && s2_align |-> ade_offset < 9'd256);
 
   a_align_error :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s2_align && ade_offset >= 9'd256 && !core_err && !abort |=>
       core_err && core_err_code == `NEL_ERR_ALIGN_OFFSET);
 
   // Leave the range at 256 and the offset shifted by the bins used
   a_align_range :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_fire && s2_align |=> ade_range == 9'd256);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s2_fire && s2_align |=> ade_range == 9'd256);
 
   a_align_offset :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s2_fire && s2_align |=> ade_offset == align_rest(
       $past(ade_offset), $past(fd_head), $past(byp_used)
   ));
 
   // Read nothing past the substream and cross_now only at its end
   a_take :
-  assert property (@(posedge clk) disable iff (!rst_n) {3'b000, take} <= avail);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) {3'b000, take} <= avail);
 
   a_cross :
-  assert property (@(posedge clk) disable iff (!rst_n) cross_now |-> avail == {3'b000, take});
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      cross_now |-> avail == {3'b000, take});
 
   // Hold an error until abort and never fire under it
   a_err_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) core_err && !abort |=> core_err && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      core_err && !abort |=> core_err && $stable(
       core_err_code
   ));
 
   a_err_no_fire :
-  assert property (@(posedge clk) disable iff (!rst_n) core_err |-> !s2_fire);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) core_err |-> !s2_fire);
 
   a_abort_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |=> !core_err && s2_op == `NEL_OP_NONE);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      abort |=> !core_err && s2_op == `NEL_OP_NONE);
 
   // Byte stream handshake
   a_by_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       by_valid && !by_ready && !abort |=> abort || (by_valid && $stable(
       by_data
   ) && $stable(
@@ -264,45 +277,55 @@ module nel_ctx_chk (
 
   // Keep every counter write apart from INIT and the copies
   a_stat_wr_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_wr_en |-> !init_start && !copy_en);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      stat_wr_en |-> !init_start && !copy_en);
 
   a_stat_wr_max :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_wr_en |-> stat_wr_value <= STAT_MAX);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      stat_wr_en |-> stat_wr_value <= STAT_MAX);
 
   // Clear the working counters at INIT and write one counter
   a_stat_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init_start |=> stat_coeff == 24'd0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      init_start |=> stat_coeff == 24'd0);
 
   a_stat_write :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_wr_en |=> stat_coeff === $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      stat_wr_en |=> stat_coeff === $past(
       stat_written
   ));
 
   // Copy the sets exactly, unknown bits included
   a_stat_wpp_load :
-  assert property (@(posedge clk) disable iff (!rst_n) load_wpp |=> stat_coeff === $past(stat_wpp));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      load_wpp |=> stat_coeff === $past(stat_wpp));
 
   a_stat_dep_load :
-  assert property (@(posedge clk) disable iff (!rst_n) load_dep |=> stat_coeff === $past(stat_dep));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      load_dep |=> stat_coeff === $past(stat_dep));
 
   a_stat_wpp_save :
-  assert property (@(posedge clk) disable iff (!rst_n) save_wpp |=> stat_wpp === $past(stat_coeff));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      save_wpp |=> stat_wpp === $past(stat_coeff));
 
   a_stat_dep_save :
-  assert property (@(posedge clk) disable iff (!rst_n) save_dep |=> stat_dep === $past(stat_coeff));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      save_dep |=> stat_dep === $past(stat_coeff));
 
   // Hold every set between its events
   a_stat_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       !stat_wr_en && !init_start && !load_wpp && !load_dep |=> stat_coeff === $past(
       stat_coeff
   ));
 
   a_stat_wpp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !save_wpp |=> stat_wpp === $past(stat_wpp));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      !save_wpp |=> stat_wpp === $past(stat_wpp));
 
   a_stat_dep_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !save_dep |=> stat_dep === $past(stat_dep));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      !save_dep |=> stat_dep === $past(stat_dep));
 
 endmodule
 

@@ -72,69 +72,73 @@ module nel_csr_chk (
   ) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid &&
       !irq && !cmd_valid);
 
+  // Disable on the sampled rst_n. It is released at a clock edge, and disable iff reads current
+  // values, so the last reset edge would otherwise start attempts on values sampled in reset.
+
   // Master side holds its requests
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
       s_axil_awaddr
   ));
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
       s_axil_wdata
   ) && $stable(
       s_axil_wstrb
   ));
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
       s_axil_araddr
   ));
 
   // Slave side holds its responses
   a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ));
   a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
       s_axil_rresp
   ));
   a_okay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       (s_axil_bvalid |-> s_axil_bresp == 2'b00) and (s_axil_rvalid |-> s_axil_rresp == 2'b00));
   a_resp_count :
-  assert property (@(posedge clk) disable iff (!rst_n) resp_count_reg <= 2'd2);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) resp_count_reg <= 2'd2);
 
   // Command queue and ring bounds
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_count_reg <= 6'd32);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cq_count_reg <= 6'd32);
   a_ring_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_count_reg <= 6'd32);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ring_count_reg <= 6'd32);
   a_cmd_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       cmd_valid == (cq_count_reg != 6'd0 && ring_count_reg != 6'd32));
   a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd_slot
   ) && $stable(
       cmd_tag
   ));
   a_alloc_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       5'(ring_alloc_ptr_reg - ring_head_ptr_reg) == ring_count_reg[4:0]);
 
   // One completion per allocated slot
   a_cpl_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       cpl_valid |-> {1'b0, cpl_offset} < ring_count_reg && !ring_valid_reg[cpl_slot]);
   a_valid_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) (ring_valid_reg & ~allocated) == 32'd0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (ring_valid_reg & ~allocated) == 32'd0);
 
   // Proof properties, mirrored by the proof harness in dv/formal
 
@@ -153,15 +157,15 @@ module nel_csr_chk (
   end
 
   a_write_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s_axil_bvalid == (wr_owed != 0) && wr_owed <= 2);
   a_read_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s_axil_rvalid == (rd_owed != 0) && rd_owed <= 1);
 
   // A push into a full queue changes nothing but the sticky bit
   a_push_full_unchanged :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       push_req && cq_full |=> cq_wr_ptr_reg == $past(
       cq_wr_ptr_reg
   ) && cq_count_reg == $past(
@@ -170,7 +174,8 @@ module nel_csr_chk (
       take
   )));
   a_push_full_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) push_req && cq_full |=> sticky_reg[0]);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      push_req && cq_full |=> sticky_reg[0]);
 
   // Jobs leave in push order, each into a free slot, and completions pop in slot order
   logic [15:0] ref_tag_q     [$];
@@ -196,11 +201,11 @@ module nel_csr_chk (
   end
 
   a_take_order :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> ref_tag_match);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) take |-> ref_tag_match);
   a_take_free :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> !allocated[cmd_slot]);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) take |-> !allocated[cmd_slot]);
   a_pop_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_ok |-> ref_pop_match);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) pop_ok |-> ref_pop_match);
 
   // A completion is read at the head with the bytes it landed with
   logic [31:0] ref_bytes       [32];
@@ -218,7 +223,7 @@ module nel_csr_chk (
   end
 
   a_read_bytes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       s_axil_rvalid && rd_bytes_check |-> s_axil_rdata == rd_bytes_expect);
 
 endmodule

@@ -97,36 +97,41 @@ module nel_ctu_chk (
   assign split_read = s2_fire && !owner_res && (sel_op == `NEL_OP_REG) &&
                       (sel_ctx >= `NEL_CTX_SPLIT_CU) && (sel_ctx < `NEL_CTX_TQ_BYPASS);
 
+  // Disable on the sampled rst_n. It is released at a clock edge, and disable iff reads current
+  // values, so the last reset edge would otherwise start attempts on values sampled in reset.
+  // A check that reads the edge before also requires $past(rst_n), because the value sampled at
+  // a reset edge is the one from before reset.
+
   // Neighbor depths are never read in the cycle they are written
   a_no_split_read_on_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(split_read && leaf_write));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(split_read && leaf_write));
 
   // Skip flags are never read in the cycle they are written
   logic skip_read;
   assign skip_read = s2_fire && !owner_res && (sel_op == `NEL_OP_REG) &&
                      (sel_ctx >= `NEL_CTX_SKIP) && (sel_ctx < `NEL_CTX_PRED_MODE);
   a_no_skip_read_on_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(skip_read && skip_write));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(skip_read && skip_write));
 
   // The coding unit record never shares a cycle with other words of the unit
   a_cu_push_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) cu_push |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cu_push |->
                    ((push_n == cu_push_n) && ((push_n == 3'd2) || (push_n == 3'd3))));
 
   // The coding unit record is pushed only in the transform tree, so it never meets the words
   // that the other phases choose
   a_cu_push_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) cu_push |-> (phase_reg == PH_TT));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cu_push |-> (phase_reg == PH_TT));
 
   // Neighbor flags and depths written one cycle late read the same before and after they land
   a_nbr_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                    (nbr_pending && !leaf_write && !skip_write && !lb_latch) |=>
                    $stable({above_depth, left_depth, above_skip, left_skip}));
 
   // A late neighbor write never lands in the line buffer latch cycle, whose latch it would replace
   a_nbr_pending_latch :
-  assert property (@(posedge clk) disable iff (!rst_n) !(nbr_pending && lb_latch));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(nbr_pending && lb_latch));
 
   // Every word leaves the queue as it was pushed, with the fields that the bin decodes added one
   // cycle later, whether it comes from the staged words or from storage. The shadow takes the
@@ -153,16 +158,16 @@ module nel_ctu_chk (
       (rec_shadow[rec_rd_ptr] | push_late[shadow_offset[1:0]*65+:65]) : rec_shadow[rec_rd_ptr];
 
   a_rec_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                    ctu_rec_valid |-> ({ctu_rec_last, ctu_rec_data} == shadow_head));
 
   a_rec_stage_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                    (rec_stage_hit && !ctu_rec_valid && !abort) |=> $stable(rec_head));
 
   // Late SAO, PU and mode writes read the same before and after they land
   a_sao_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                    ((sao_late != 7'd0) && !abort) |=>
                    ((sao_late != 7'd0) || $stable({sao_word0, sao_words})));
 
@@ -178,19 +183,19 @@ module nel_ctu_chk (
   end
 
   a_pu_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                    (pu_late && !abort) |=> (pu_slot == pu_slot_last));
 
   // The mvd suffix lies below its leading one, so the unit may OR the two
   a_pu_abs_suffix :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                    (pu_abs_lead != 16'd0) |-> (pu_abs_suffix < pu_abs_lead));
 
   logic [39:0] mode_read_last;
   always_ff @(posedge clk) mode_read_last <= mode_read;
 
   a_mode_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                    (mode_late != 4'd0) |=> (mode_reg == mode_read_last));
 
   // A PCM sample word carries the three samples before it, as shifted in at their own edges
@@ -206,24 +211,24 @@ module nel_ctu_chk (
   end
 
   a_pcm_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                    (pcm_fire && (pcm_idx[1:0] == 2'd3)) |-> (pcm_word == pcm_shadow));
 
   a_rec_head_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                    ((rec_count != 4'd0) && !ctu_rec_valid && !abort) |=> $stable(rec_head));
 
   // The late mode fill of an inter or PCM unit never meets a mode derivation
   a_ipm_fill_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                    mode_fill |-> !(mode_fire || chroma_fire));
 
   a_lb_no_read_on_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(lb_read && lb_write));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(lb_read && lb_write));
 
   // CTU addresses stay inside the picture
   a_ctu_in_picture :
-  assert property (@(posedge clk) disable iff (!rst_n) (phase_reg != PH_IDLE) |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (phase_reg != PH_IDLE) |->
                    (cur_ctu_rs < pic_size_ctb));
 
   // First CTU of a segment and raster order without tiles
@@ -247,30 +252,31 @@ module nel_ctu_chk (
   end
 
   a_first_ctu :
-  assert property (@(posedge clk) disable iff (!rst_n) (ctu_done && first_pending) |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (ctu_done && first_pending) |->
                    (ctu_addr_rs == first_rs));
 
   a_raster_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                    (ctu_done && !first_pending && !tiles_enabled) |->
                    (ctu_addr_rs == last_rs + 18'd1));
 
   // Bypass consumption stays within the delivered bins
   a_byp_used :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                    (s2_fire && !owner_res && s2_op == `NEL_OP_BYP) |->
                    (ctu_byp_used >= 3'd1 && ctu_byp_used <= s2_byp_n));
 
   // Residual handoff
   a_tb_valid_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) tb_valid |=> !tb_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort) tb_valid |=> !tb_valid);
 
   a_tb_valid_owner :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) tb_valid |-> owner_res);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort) tb_valid |-> owner_res);
 
   // The fields of the next block are loaded two cycles after a handoff
   a_tb_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
+                   $past(rst_n) &&
                    (owner_res && !tb_valid && !$past(tb_valid) && !$past(tb_valid, 2)) |->
                    ($stable(
       tb_log2
@@ -284,24 +290,25 @@ module nel_ctu_chk (
 
   // Only 4:2:2 chroma has lower blocks, which are at most 16x16, and 32x32 chroma is 4:4:4 alone
   a_tb_lower_chroma :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
                    (tb_valid && tb_lower) |-> (tb_cidx != 2'd0 && tb_log2 <= 3'd4));
 
   // Explicit RDPCM belongs to inter CUs and implicit RDPCM to intra CUs, and bypass blocks skip no transform
   a_tb_rdpcm_kind :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
                    tb_valid |-> !(tb_explicit && tb_implicit));
 
   a_tb_bypass_no_skip :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
                    tb_valid |-> !(tb_bypass && tb_ts_allowed));
 
   a_tb_size :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
                    tb_valid |-> (tb_log2 >= 3'd2 && tb_log2 <= 3'd5));
 
   a_done_while_owned :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) tb_done |-> $past(owner_res));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
+      $past(rst_n) && tb_done |-> $past(owner_res));
 
   // Records: whole records, started only with room, none while the residual unit writes.
   // A record being written at an abort goes on when the queue keeps it, and the queue is
@@ -334,27 +341,30 @@ module nel_ctu_chk (
                          (ctu_rec_data[7:0] == `NEL_REC_TU);
 
   a_record_start_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (ctu_rec_valid && !in_record && rec_afull)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+                   $past(rst_n) && (ctu_rec_valid && !in_record && rec_afull)
                    |-> (tu_hand_start && $past(!rec_afull)));
 
   a_record_length :
-  assert property (@(posedge clk) disable iff (!rst_n) (ctu_rec_valid && !in_record) |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (ctu_rec_valid && !in_record) |->
                    (ctu_rec_last == (ctu_rec_data[19:8] == 12'd0)));
 
   a_record_last :
-  assert property (@(posedge clk) disable iff (!rst_n) (ctu_rec_valid && in_record) |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (ctu_rec_valid && in_record) |->
                    (ctu_rec_last == (words_left == 12'd1)));
 
   a_record_not_during_residual :
-  assert property (@(posedge clk) disable iff (!rst_n) (owner_res && !tb_valid) |-> !ctu_rec_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (owner_res && !tb_valid) |-> !ctu_rec_valid);
 
   a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) ({1'b0, rec_count} + {2'b00, push_n} <=
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+                                                        ({1'b0, rec_count} + {2'b00, push_n} <=
                                                         5'd8 + {4'd0, ctu_rec_valid}));
 
   // Segment status pulses
   a_end_or_error :
-  assert property (@(posedge clk) disable iff (!rst_n) !(seg_end && seg_err));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(seg_end && seg_err));
 
 endmodule
 

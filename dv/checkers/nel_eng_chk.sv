@@ -35,25 +35,34 @@ module nel_eng_seq_chk #(
 
   always @(posedge clk) past_valid <= 1'b1;
 
+  // Disable on the sampled rst_n. It is released at a clock edge, and disable iff reads current
+  // values, so the last reset edge would otherwise start attempts on values sampled in reset.
+  // A check that reads the edge before also requires $past(rst_n), because the value sampled at
+  // a reset edge is the one from before reset.
+
   // Requests held until taken
   a_bs_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) bs_rq_valid && !bs_rq_ready |=> bs_rq_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      bs_rq_valid && !bs_rq_ready |=> bs_rq_valid && $stable(
       bs_rq_addr
   ));
 
   // The stream returns no beat for an empty range, so none is requested
   a_bs_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) bs_rq_valid |-> bs_rq_len != 32'd0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      bs_rq_valid |-> bs_rq_len != 32'd0);
 
   a_rs_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_valid && !rs_ready |=> rs_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      rs_valid && !rs_ready |=> rs_valid && $stable(
       rs_kind
   ) && $stable(
       rs_data
   ));
 
   a_sub_order :
-  assert property (@(posedge clk) disable iff (!rst_n) sub_valid |-> sub_end >= sub_start);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      sub_valid |-> sub_end >= sub_start);
 
   a_reset_quiet :
   assert property (@(posedge clk) past_valid && !$past(
@@ -82,14 +91,17 @@ module nel_eng_seq_chk #(
   end
 
   a_ctu_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) ctu_first |-> ctu_addr < pic_size_ctb);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      ctu_first |-> ctu_addr < pic_size_ctb);
 
   a_ctu_order :
-  assert property (@(posedge clk) disable iff (!rst_n) ctu_first && prev_ctu_valid && !tiles_on |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      ctu_first && prev_ctu_valid && !tiles_on |->
       ctu_addr == prev_ctu + 18'd1);
 
   a_ctu_once :
-  assert property (@(posedge clk) disable iff (!rst_n) ctu_first && prev_ctu_valid |-> ctu_addr != prev_ctu);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      ctu_first && prev_ctu_valid |-> ctu_addr != prev_ctu);
 
 endmodule
 
@@ -131,7 +143,8 @@ module nel_eng_desc_chk (
 
   // The stream returns no beat for an empty range, so none is requested
   a_ds_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) ds_rq_valid |-> ds_rq_len != 32'd0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      ds_rq_valid |-> ds_rq_len != 32'd0);
 
 endmodule
 
@@ -153,7 +166,7 @@ module nel_eng_emit_chk (
 
   // The record FIFO never refuses a word
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_s_ready);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fifo_push |-> fifo_s_ready);
 
 endmodule
 
@@ -190,24 +203,26 @@ module nel_eng_chk (
 
   // The owners share the record FIFO input, which takes one word per cycle
   a_one_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ctu_rec_valid && res_rec_valid))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(ctu_rec_valid && res_rec_valid))
   else $error("nel_eng_chk: nel_ctu and nel_res write a record in the same cycle");
 
   a_handoff_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_valid |-> owner_res)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) tb_valid |-> owner_res)
   else $error("nel_eng_chk: transform block handed over without nel_res owning S1");
 
   // A read stop fires no bin and aborts within 31 cycles with record room
   a_stop_no_bin :
-  assert property (@(posedge clk) disable iff (!rst_n) stop && s2_fire |-> s2_op == `NEL_OP_NONE)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      stop && s2_fire |-> s2_op == `NEL_OP_NONE)
   else $error("nel_eng_chk: operation %0d fired during a read stop", s2_op);
 
   a_stop_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) stop |-> stop_room <= 31)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) stop |-> stop_room <= 31)
   else $error("nel_eng_chk: read stop past its bound");
 
   a_stop_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(stop) |-> abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && $fell(stop) |-> abort)
   else $error("nel_eng_chk: read stop ended without an abort");
 
 endmodule

@@ -35,9 +35,14 @@ module nel_fetch_chk #(
 
   localparam FIRST_DESC = 1 + NUM_ENGINES;
 
+  // Disable on the sampled rst_n. It is released at a clock edge, and disable iff reads current
+  // values, so the last reset edge would otherwise start attempts on values sampled in reset.
+  // A check that reads the edge before also requires $past(rst_n), because the value sampled at
+  // a reset edge is the one from before reset.
+
   // Address channel handshake
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       m_axi_araddr
   ) && $stable(
@@ -48,27 +53,29 @@ module nel_fetch_chk #(
 
   // Burst shape
   a_ar_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_axi_arvalid |-> m_axi_arsize == 3'd4 && m_axi_arburst == 2'b01);
 
   a_ar_len :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arlen <= 8'd15);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      m_axi_arvalid |-> m_axi_arlen <= 8'd15);
 
   a_ar_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_araddr[3:0] == 4'd0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      m_axi_arvalid |-> m_axi_araddr[3:0] == 4'd0);
 
   a_ar_no_4k_cross :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_axi_arvalid |-> ({1'b0, m_axi_araddr[11:4]} + {1'b0, m_axi_arlen}) < 9'd256);
 
   a_ar_in_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_axi_arvalid |-> ((int'(m_axi_arid) >= FIRST_DESC) ?
       (int'(m_axi_araddr[5:4]) + int'(m_axi_arlen) <= 3) :
       (int'(m_axi_araddr[7:4]) + int'(m_axi_arlen) <= 15)));
 
   a_ar_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_axi_arvalid |-> int'(m_axi_arid) < NUM_STREAMS);
 
   // Read data is never refused outside reset
@@ -95,12 +102,12 @@ module nel_fetch_chk #(
       localparam int LIMIT = 4;
 
       a_outstanding :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
           outstanding[s] >= 0 && outstanding[s] <= LIMIT);
 
       // Beats hold until taken, unless the requester flushes
       a_rd_stable :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
           rd_valid[s] && !rd_ready[s] && !fl_req[s] |=> rd_valid[s]
           && $stable(
           rd_data[s*128+:128]
@@ -113,18 +120,19 @@ module nel_fetch_chk #(
       ));
 
       a_rd_keep :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
           rd_valid[s] && !rd_err[s] |-> rd_keep[s*16+:16] != 16'd0);
 
       a_err_ends_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
           rd_valid[s] && rd_err[s] |-> rd_last[s] && fl_busy[s]);
 
       a_no_request_in_flush :
-      assert property (@(posedge clk) disable iff (!rst_n) fl_busy[s] |-> !rq_ready[s]);
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fl_busy[s] |-> !rq_ready[s]);
 
       a_flush_waits_bursts :
-      assert property (@(posedge clk) disable iff (!rst_n) !fl_busy[s] && $past(
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+          $past(rst_n) && !fl_busy[s] && $past(
           fl_busy[s]
       ) |-> outstanding[s] == 0);
     end
@@ -241,13 +249,13 @@ module nel_fetch_chk #(
   generate
     for (s = 0; s < NUM_STREAMS; s++) begin : g_reference
       a_beat_owned :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
           rd_valid[s] && rd_ready[s] |-> ref_owned[s]);
       a_beat_keep :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
           rd_valid[s] && rd_ready[s] && !rd_err[s] |-> ref_keep_ok[s] && ref_last_ok[s]);
       a_beat_data :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
           rd_valid[s] && rd_ready[s] && !rd_err[s] |-> ref_data_ok[s]);
     end
   endgenerate

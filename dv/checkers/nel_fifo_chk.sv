@@ -27,23 +27,28 @@ module nel_fifo_chk #(
     end
   end
 
+  // Disable on the sampled rst_n. It is released at a clock edge, and disable iff reads current
+  // values, so the last reset edge would otherwise start attempts on values sampled in reset.
+
   a_level_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(level) == count);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) int'(level) == count);
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) s_ready |-> (count < DEPTH));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_ready |-> (count < DEPTH));
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> (count > 0));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_valid |-> (count > 0));
 
   a_full_blocks :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == DEPTH) |-> !s_ready);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (count == DEPTH) |-> !s_ready);
 
   a_afull :
-  assert property (@(posedge clk) disable iff (!rst_n) afull == ((DEPTH - count) < AFULL_FREE));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      afull == ((DEPTH - count) < AFULL_FREE));
 
   a_m_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ));
 
@@ -79,10 +84,10 @@ module nel_fifo_chk #(
   end
 
   a_ref_order :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> ref_match);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_valid |-> ref_match);
 
   a_ref_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_due |-> m_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ref_due |-> m_valid);
 
 endmodule
 

@@ -79,12 +79,18 @@ module nel_hdr_chk #(
   assert property (@(posedge clk) reset_seen && !rst_n |->
       !job_ready && !hdr_done_valid && !rq_valid && !nal_start && !nu_ready && win_take == 3'd0 && !skip && !rs_valid);
 
+  // Disable on the sampled rst_n. It is released at a clock edge, and disable iff reads current
+  // values, so the last reset edge would otherwise start attempts on values sampled in reset.
+  // A check that reads the edge before also requires $past(rst_n), because the value sampled at
+  // a reset edge is the one from before reset.
+
   // Record stream handshake
   a_rs_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_valid && !rs_ready |=> rs_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      rs_valid && !rs_ready |=> rs_valid);
 
   a_rs_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_valid && !rs_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rs_valid && !rs_ready |=> $stable(
       rs_kind
   ) && $stable(
       rs_data
@@ -94,10 +100,11 @@ module nel_hdr_chk #(
 
   // Fetch request handshake
   a_rq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_valid && !rq_ready |=> rq_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      rq_valid && !rq_ready |=> rq_valid);
 
   a_rq_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_valid && !rq_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rq_valid && !rq_ready |=> $stable(
       rq_addr
   ) && $stable(
       rq_len
@@ -105,42 +112,47 @@ module nel_hdr_chk #(
 
   // One job at a time, one completion each
   a_one_job :
-  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> jobs_open == 0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) job_ready |-> jobs_open == 0);
 
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_done_valid |-> jobs_open == 1);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) hdr_done_valid |-> jobs_open == 1);
 
   a_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) jobs_open != 0 |-> hdr_busy);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) jobs_open != 0 |-> hdr_busy);
 
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_done_valid |=> !hdr_done_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      hdr_done_valid |=> !hdr_done_valid);
 
   // Header section framing
   a_open_once :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_valid && rs_kind == RK_OPEN |-> !section_open);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      rs_valid && rs_kind == RK_OPEN |-> !section_open);
 
   a_words_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_valid && rs_kind == RK_WORD |-> section_open);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      rs_valid && rs_kind == RK_WORD |-> section_open);
 
   a_done_after_close :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_done_valid |-> rs_valid && rs_ready && rs_kind == RK_CLOSE);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      hdr_done_valid |-> rs_valid && rs_ready && rs_kind == RK_CLOSE);
 
   a_no_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_valid |-> rs_kind != 2'd3);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rs_valid |-> rs_kind != 2'd3);
 
   // Element bus: one owner, one element per cycle
   a_one_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(el_owners));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $onehot0(el_owners));
 
   a_element_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({el_done, el_fail, el_trunc}));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $onehot0({el_done, el_fail, el_trunc}));
 
   a_element_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) el_done |-> el_owners != 12'd0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) el_done |-> el_owners != 12'd0);
 
   a_bit_count :
-  assert property (@(posedge clk) disable iff (!rst_n) bcnt <= 7'd96);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) bcnt <= 7'd96);
 
   // The registered zero count always describes the buffer head
   function automatic logic [5:0] leading_zeros(logic [31:0] word);
@@ -151,43 +163,45 @@ module nel_hdr_chk #(
   endfunction
 
   a_zero_count :
-  assert property (@(posedge clk) disable iff (!rst_n) lz == leading_zeros(head));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) lz == leading_zeros(head));
 
   // The record writer never reads the staging RAM under a pending write
   a_staging_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rec_wr_pending && rec_rd));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(rec_wr_pending && rec_rd));
 
   // Helpers run only under their callers
   a_scl_caller :
-  assert property (@(posedge clk) disable iff (!rst_n) scl_busy |-> sps_busy || pps_busy);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) scl_busy |-> sps_busy || pps_busy);
 
   a_vui_caller :
-  assert property (@(posedge clk) disable iff (!rst_n) vui_busy |-> sps_busy);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) vui_busy |-> sps_busy);
 
   a_param_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sps_busy && pps_busy));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(sps_busy && pps_busy));
 
   a_lt_caller :
-  assert property (@(posedge clk) disable iff (!rst_n) lt_busy |-> !rps_busy && !pwt_busy);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      lt_busy |-> !rps_busy && !pwt_busy);
 
   a_rps_pwt :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rps_busy && pwt_busy));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(rps_busy && pwt_busy));
 
   // Window and unit control
   a_take_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) win_take <= (win_valid ? win_count : 3'd0));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      win_take <= (win_valid ? win_count : 3'd0));
 
   a_skip_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) skip |=> !skip);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) skip |=> !skip);
 
   a_skip_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) skip |-> !(nu_valid && nu_ready));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) skip |-> !(nu_valid && nu_ready));
 
   a_nu_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) nu_ready |-> nu_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) nu_ready |-> nu_valid);
 
   a_start_once :
-  assert property (@(posedge clk) disable iff (!rst_n) nal_start |=> !nal_start);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) nal_start |=> !nal_start);
 
   // A slot status changes only in the slot whose id its parser has decoded
   function automatic logic [3*NUM_SPS-1:0] sps_slot(logic [3:0] id);
@@ -201,16 +215,18 @@ module nel_hdr_chk #(
   endfunction
 
   a_sps_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(sps_status) |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && !$stable(sps_status) |->
       $past(sps_id_valid) && ((sps_status ^ $past(sps_status)) & ~sps_slot($past(sps_id))) == '0);
 
   a_pps_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(pps_status) |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && !$stable(pps_status) |->
       $past(pps_id_valid) && ((pps_status ^ $past(pps_status)) & ~pps_slot($past(pps_id))) == '0);
 
   // Entry points of a supported picture fit the 384 staging words
   a_entry_staging :
-  assert property (@(posedge clk) disable iff (!rst_n) entry_limit < 13'd768);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) entry_limit < 13'd768);
 
 endmodule
 
@@ -294,10 +310,12 @@ module nel_hdr_pic_chk (
 
   // The copies change only while a picture starts, so a parameter set parsed later reaches no record of the picture
   a_pps_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(pps_reg) |-> $past(state_reg) == S_RD_PPS);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && !$stable(pps_reg) |-> $past(state_reg) == S_RD_PPS);
 
   a_sps_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(sps_reg) |-> $past(state_reg) == S_SPS_WAIT);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $past(rst_n) && !$stable(sps_reg) |-> $past(state_reg) == S_SPS_WAIT);
 
 endmodule
 

@@ -30,12 +30,17 @@ module nel_nal_chk #(
 
   always @(posedge clk) past_valid <= 1'b1;
 
+  // Disable on the sampled rst_n. It is released at a clock edge, and disable iff reads current
+  // values, so the last reset edge would otherwise start attempts on values sampled in reset.
+
   // Unit offer held until taken, with a stable payload
   a_nu_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) nu_valid && !nu_ready && !start |=> nu_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      nu_valid && !nu_ready && !start |=> nu_valid);
 
   a_nu_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) nu_valid && !nu_ready && !start |=> $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      nu_valid && !nu_ready && !start |=> $stable(
       nu_type
   ) && $stable(
       nu_layer_id
@@ -47,18 +52,21 @@ module nel_nal_chk #(
 
   // A known end never changes before the next unit is taken
   a_end_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) nu_end_valid && !(nu_valid && nu_ready) && !start |=>
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      nu_end_valid && !(nu_valid && nu_ready) && !start |=>
       nu_end_valid && $stable(
       nu_end
   ));
 
   // Window bounds
   a_window_count :
-  assert property (@(posedge clk) disable iff (!rst_n) win_valid |-> (win_count >= 3'd1) && (win_count <= 3'd4));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      win_valid |-> (win_count >= 3'd1) && (win_count <= 3'd4));
 
   // No unit and no window once the access unit is done
   a_done_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) au_done |-> !nu_valid && !win_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      au_done |-> !nu_valid && !win_valid);
 
   // Nothing enters the parser in reset
   a_reset_quiet :
@@ -68,10 +76,12 @@ module nel_nal_chk #(
 
   // A refused push to a lookahead buffer is offered again
   a_data_retry :
-  assert property (@(posedge clk) disable iff (!rst_n) data_push && !data_s_ready && !start |=> data_push);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      data_push && !data_s_ready && !start |=> data_push);
 
   a_event_retry :
-  assert property (@(posedge clk) disable iff (!rst_n) event_push && !event_s_ready && !start |=> event_push);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      event_push && !event_s_ready && !start |=> event_push);
 
 endmodule
 
@@ -83,7 +93,7 @@ module nel_nal_read_chk (
 
   // RBSP queue bound
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= 4'd8);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) queue_count_reg <= 4'd8);
 
 endmodule
 
@@ -114,7 +124,8 @@ module nel_nal_feed_chk #(
 
   // Byte output held with a stable payload
   a_by_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) by_valid && !by_ready && !flush && !drop |=>
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      by_valid && !by_ready && !flush && !drop |=>
       by_valid && $stable(
       by_data
   ) && $stable(
@@ -125,23 +136,27 @@ module nel_nal_feed_chk #(
 
   // A segment's last byte is also its substream's last
   a_seg_last :
-  assert property (@(posedge clk) disable iff (!rst_n) by_valid && by_seg_last |-> by_sub_last);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      by_valid && by_seg_last |-> by_sub_last);
 
   // The raw position never passes the substream end
   a_raw_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) seg_open_reg && sub_valid_reg[0] |-> raw_reg <= cur_end);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      seg_open_reg && sub_valid_reg[0] |-> raw_reg <= cur_end);
 
   // A read error waits until the consumer has taken every byte before a substream end
   a_err_order :
-  assert property (@(posedge clk) disable iff (!rst_n) by_err |-> !(by_valid && by_sub_last));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      by_err |-> !(by_valid && by_sub_last));
 
   // A read error stays raised until the flush
   a_err_held :
-  assert property (@(posedge clk) disable iff (!rst_n) by_err && !flush |=> by_err);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) by_err && !flush |=> by_err);
 
   // Flush leaves nothing to deliver
   a_flush_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !by_valid && !sub_valid_reg[0]);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      flush |=> !by_valid && !sub_valid_reg[0]);
 
   a_reset_quiet :
   assert property (@(posedge clk) past_valid && !$past(rst_n) |-> !by_valid && !by_err);

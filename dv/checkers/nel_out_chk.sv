@@ -35,9 +35,12 @@ module nel_out_chk #(
 
   localparam MAX_OUTSTANDING = 16;
 
+  // Disable on the sampled rst_n. It is released at a clock edge, and disable iff reads current
+  // values, so the last reset edge would otherwise start attempts on values sampled in reset.
+
   // Address and data channel handshakes
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       m_axi_awaddr
   ) && $stable(
@@ -47,7 +50,7 @@ module nel_out_chk #(
   ));
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       m_axi_wdata
   ) && $stable(
@@ -58,24 +61,25 @@ module nel_out_chk #(
 
   // Burst shape
   a_aw_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_axi_awvalid |-> m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01
       && m_axi_awlen <= 8'd15 && m_axi_awaddr[3:0] == 4'd0);
 
   a_aw_in_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_axi_awvalid |-> int'(m_axi_awaddr[7:4]) + int'(m_axi_awlen) <= 15);
 
   a_aw_no_4k_cross :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_axi_awvalid |-> int'(m_axi_awaddr[11:4]) + int'(m_axi_awlen) < 256);
 
   a_aw_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       m_axi_awvalid |-> int'(m_axi_awid) < NUM_SOURCES);
 
   a_w_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb != 16'd0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      m_axi_wvalid |-> m_axi_wstrb != 16'd0);
 
   a_bready :
   assert property (@(posedge clk) $past(rst_n) && rst_n |-> m_axi_bready);
@@ -110,17 +114,18 @@ module nel_out_chk #(
   end
 
   a_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       outstanding >= 0 && outstanding <= MAX_OUTSTANDING);
 
   a_no_w_before_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_len_q.size() > 0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      m_axi_wvalid |-> aw_len_q.size() > 0);
 
   genvar s;
   generate
     for (s = 0; s < NUM_SOURCES; s++) begin : g_source
       a_stall :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n))
           rs_stall[s] == (rs_valid[s] && !rs_ready[s]));
     end
   endgenerate
@@ -317,14 +322,14 @@ module nel_out_chk #(
   // Every record ends on the word its first word announces, and a record that can outgrow the
   // packing buffer is never dropped or left unfinished at CLOSE
   a_record_length :
-  assert property (@(posedge clk) disable iff (!rst_n) length_bad == '0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) length_bad == '0);
   a_long_record_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) long_cut == '0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) long_cut == '0);
 
   a_w_committed :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> beat_expected);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_wvalid |-> beat_expected);
   a_w_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> beat_in_window);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_axi_wvalid |-> beat_in_window);
 
 endmodule
 

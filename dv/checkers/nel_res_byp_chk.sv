@@ -12,30 +12,35 @@ module nel_res_byp_chk (
     input logic [ 3:0] level_rice
 );
 
+  // Disable on the sampled rst_n. It is released at a clock edge, and disable iff reads current
+  // values, so the last reset edge would otherwise start attempts on values sampled in reset.
+
   // Sign flags match the sign count
   a_sign_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       sign_bins_reg == {signs_reg > 5'd3, signs_reg > 5'd2, signs_reg > 5'd1, signs_reg > 5'd0});
 
   // One-hot Rice parameter matches the binary one
   a_rice_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) rice_hot_reg == (15'd1 << rice_reg));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      rice_hot_reg == (15'd1 << rice_reg));
 
   // The Rice parameter stays within 14, and within 4 without persistent Rice adaptation
   a_rice_max :
-  assert property (@(posedge clk) disable iff (!rst_n) rice_reg <= 4'd14);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rice_reg <= 4'd14);
 
   a_rice_version1 :
-  assert property (@(posedge clk) disable iff (!rst_n) !rice_persist |-> (rice_reg <= 4'd4));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      !rice_persist |-> (rice_reg <= 4'd4));
 
   // The prefix limit leaves a finished code at most 14 suffix bits, which the accumulator holds
   a_suffix_width :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       level_valid |-> ((level_prefix < 6'd4) || (level_prefix + {2'd0, level_rice} <= 6'd17)));
 
   // A finished code below four prefix ones keeps its value below 2^16
   a_short_width :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       level_valid && (level_prefix < 6'd4) |-> (level_prefix < 6'd2) || (level_rice <= 4'd13));
 
 endmodule
@@ -75,27 +80,27 @@ module nel_res_stat_chk (
 
   // The counters that nel_ctx drives and the block copy never pass 56
   a_stat_in_max :
-  assert property (@(posedge clk) disable iff (!rst_n) block_load |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) block_load |->
       ((stat_coeff[5:0] <= STAT_MAX) && (stat_coeff[11:6] <= STAT_MAX) &&
        (stat_coeff[17:12] <= STAT_MAX) && (stat_coeff[23:18] <= STAT_MAX)));
 
   a_stat_max :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       (counter0 <= STAT_MAX) && (counter1 <= STAT_MAX) && (counter2 <= STAT_MAX) &&
       (counter3 <= STAT_MAX));
 
   // A write moves the counter by one, within 0 to 56, only under the flag
   a_write_step :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_wr_en |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) stat_wr_en |->
       (persist && (stat_wr_value <= STAT_MAX) &&
        ((stat_wr_value == current + 6'd1) || (stat_wr_value + 6'd1 == current))));
 
   // The next sub-block reads the block copy, so no write may still be in flight when it starts
   a_write_before_load :
-  assert property (@(posedge clk) disable iff (!rst_n) !(stat_wr_en && subblock_load));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(stat_wr_en && subblock_load));
 
   a_write_not_aborted :
-  assert property (@(posedge clk) disable iff (!rst_n) !(stat_wr_en && clr));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(stat_wr_en && clr));
 
 endmodule
 

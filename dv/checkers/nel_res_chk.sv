@@ -83,49 +83,56 @@ module nel_res_chk (
       (phase_reg == P_CSBF) || (phase_reg == P_SIG) || (phase_reg == P_GT1) ||
       (phase_reg == P_GT2) || (phase_reg == P_RDPCM) || (phase_reg == P_RDIR);
 
+  // Disable on the sampled rst_n. It is released at a clock edge, and disable iff reads current
+  // values, so the last reset edge would otherwise start attempts on values sampled in reset.
+
   // Only a sub-block before the DC one waits in HOLD, so its exit is the next sub-block
   a_hold_not_dc :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) (phase_reg == P_HOLD) |-> !cur_dc);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
+      (phase_reg == P_HOLD) |-> !cur_dc);
 
   // S2 holds the operation the phase names
   a_byp_phase_op :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) byp_phase |-> (s2_op == `NEL_OP_BYP));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
+      byp_phase |-> (s2_op == `NEL_OP_BYP));
 
   a_reg_phase_op :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) reg_phase |-> (s2_op == `NEL_OP_REG));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
+      reg_phase |-> (s2_op == `NEL_OP_REG));
 
   // A held sub-block decodes no bin and waits for the record writer
   a_hold_op :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
       (phase_reg == P_HOLD) |-> (s2_op == `NEL_OP_NONE));
 
   // Leave the abort cycle out of the antecedent. That abort sends the phase to IDLE at the
   // next edge, and disable iff, which reads abort at current values, misses the one-cycle
   // pulse once it has fallen there.
   a_hold_until_checked :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
       ((phase_reg == P_HOLD) && res_rec_busy && !abort) |=>
       ((phase_reg == P_HOLD) || (phase_reg == P_ERR)));
 
   // Abort during a held sub-block's record
   c_abort_in_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) (phase_reg == P_HOLD) && res_rec_busy && abort);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (phase_reg == P_HOLD) && res_rec_busy && abort);
 
   // Bypass bins consumed within the delivered bins
   a_byp_used_range :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
       (byp_phase && s2_fire) |-> ((res_byp_used >= 3'd1) && (res_byp_used <= s2_byp_n)));
 
   // Candidates are well formed
   a_c0_form :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
       (phase_reg != P_IDLE) |->
       (((res_c0_op == `NEL_OP_REG) && (res_c0_ctx < `NEL_CTX_COUNT)) ||
        ((res_c0_op == `NEL_OP_BYP) && (res_c0_n >= 3'd1) && (res_c0_n <= 3'd4)) ||
        (res_c0_op == `NEL_OP_NONE)));
 
   a_c1_form :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
       (phase_reg != P_IDLE) |->
       (((res_c1_op == `NEL_OP_REG) && (res_c1_ctx < `NEL_CTX_COUNT)) ||
        ((res_c1_op == `NEL_OP_BYP) && (res_c1_n >= 3'd1) && (res_c1_n <= 3'd4)) ||
@@ -133,13 +140,16 @@ module nel_res_chk (
 
   // Bypass alignment: only a BYP candidate under the picture's flag is aligned
   a_c0_align_byp :
-  assert property (@(posedge clk) disable iff (!rst_n) res_c0_align |-> (res_c0_op == `NEL_OP_BYP));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      res_c0_align |-> (res_c0_op == `NEL_OP_BYP));
 
   a_c1_align_byp :
-  assert property (@(posedge clk) disable iff (!rst_n) res_c1_align |-> (res_c1_op == `NEL_OP_BYP));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      res_c1_align |-> (res_c1_op == `NEL_OP_BYP));
 
   a_align_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) (res_c0_align || res_c1_align) |-> align_reg);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (res_c0_align || res_c1_align) |-> align_reg);
 
   // Take the flag at the handoff
   logic handoff_reg;
@@ -150,7 +160,8 @@ module nel_res_chk (
   end
 
   a_align_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) handoff_reg |-> (align_reg == handoff_align_reg));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      handoff_reg |-> (align_reg == handoff_align_reg));
 
   // Follow the alignment of the operation in S2 as the core loads it
   logic s2_align_reg;
@@ -163,44 +174,47 @@ module nel_res_chk (
   // An aligned operation is the sign group of a sub-block that codes a remaining level, and
   // every cycle of such a group is aligned
   a_align_sign_phase :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
       s2_align_reg |-> ((phase_reg == P_SIGN) && (s2_op == `NEL_OP_BYP)));
 
   a_align_list :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) s2_align_reg |-> codes_reg);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
+      s2_align_reg |-> codes_reg);
 
   a_align_group :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
       ((phase_reg == P_SIGN) && align_reg && codes_reg) |-> s2_align_reg);
 
   // Aligned groups with and without a greater-2 flag of 1
   c_align_gt2 :
-  cover property (@(posedge clk) disable iff (!rst_n || abort)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
       (phase_reg == P_GT2) && s2_fire && s2_bin && !res_c0_align && res_c1_align);
 
   c_align_count :
-  cover property (@(posedge clk) disable iff (!rst_n || abort)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
       (phase_reg == P_GT1) && s2_fire && !s2_bin && res_c0_align);
 
   // Handoff pulses
   a_done_in_return :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_done |-> (phase_reg == P_RET));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) tb_done |-> (phase_reg == P_RET));
 
   a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_valid |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) tb_valid |->
                    ((phase_reg == P_IDLE) || (phase_reg == P_RET)));
 
   // A bypassed block codes no transform_skip_flag, and explicit RDPCM (inter) and implicit
   // RDPCM (intra) never meet in one block
   a_ts_not_bypassed :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_valid |-> !(tb_ts_allowed && tb_bypass));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      tb_valid |-> !(tb_ts_allowed && tb_bypass));
 
   a_rdpcm_one_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_valid |-> !(tb_explicit && tb_implicit));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      tb_valid |-> !(tb_explicit && tb_implicit));
 
   // explicit_rdpcm_flag is coded only in a transform-skipped or bypassed block of an inter CU
   a_rdpcm_coded :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
       (phase_reg == P_RDPCM) |-> (explicit_reg && (bypass_reg || ts_flag_reg)));
 
   // The registers derived from the flags are settled in every phase that reads them
@@ -210,25 +224,26 @@ module nel_res_chk (
       (phase_reg == P_SIGN);
 
   a_sig_ts_settled :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
       sig_phase |-> (sig_ts_reg == (ts_ctx_reg && (bypass_reg || ts_flag_reg))));
 
   a_hide_settled :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
       sign_phase |->
       (hide_reg == (sdh_reg && !bypass_reg && !rdpcm_reg && !(implicit_reg && ts_flag_reg))));
 
   // Only a chroma block of a 4:2:2 transform unit, at most 16x16, is a lower block
   a_lower_chroma :
-  assert property (@(posedge clk) disable iff (!rst_n) (tb_valid && tb_lower) |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (tb_valid && tb_lower) |->
                    ((tb_cidx != 2'd0) && (tb_log2 <= 3'd4)));
 
   a_err_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) res_err |=> !res_err);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort) res_err |=> !res_err);
 
   // Banks are never closed twice nor written out while a level is pending
   a_close_free_bank :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) close_we |-> bank_free[wb_reg]);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
+      close_we |-> bank_free[wb_reg]);
 
   // Record framing and the almost-full check at each record start. Banks closed before an
   // abort are still written out, so framing goes on across it and the counts restart once
@@ -294,24 +309,27 @@ module nel_res_chk (
 
   // Every closed sub-block has given its record once the writer is idle
   a_records_match :
-  assert property (@(posedge clk) disable iff (!rst_n || abort || draining)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort || draining)
       (!res_rec_busy && !close_we) |-> ((records == closes) && (words_left == 0)));
 
   // The writer drains what it holds without a new block
   a_drain_alone :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) draining |-> !close_we);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort) draining |-> !close_we);
 
   // Records never outrun the closed sub-blocks
   a_records_behind :
-  assert property (@(posedge clk) disable iff (!rst_n || abort || draining) records <= closes);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort || draining)
+      records <= closes);
 
   // The writer is busy from the close of a sub-block until its last word
   a_busy_on_write :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) res_rec_valid |-> res_rec_busy);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
+      res_rec_valid |-> res_rec_busy);
 
   // A block writes its StatCoeff update by the edge of its tb_done, so never while idle
   a_stat_by_done :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) stat_wr_en |-> (phase_reg != P_IDLE));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || abort)
+      stat_wr_en |-> (phase_reg != P_IDLE));
 
   // Candidates move only in a time step in which the clock rises or an early input changes.
   // A change in any other step follows the late inputs alone (s2_bin, s2_byp_bits, s2_byp_n),
@@ -494,23 +512,23 @@ module nel_res_rec_chk (
   wire header = (state_reg == 2'd0) && start_ok;
 
   a_parity_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) header |-> (parity_reg == parity));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) header |-> (parity_reg == parity));
 
   a_range_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) header |-> (range_bad_reg == bad));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) header |-> (range_bad_reg == bad));
 
   // No greater-1 or greater-2 write is still in flight for the bank a record starts on
   a_flags_landed :
-  assert property (@(posedge clk) disable iff (!rst_n || clr) header |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || clr) header |->
                    !((g1_we_reg || g2_we_reg) && (bin_bank_reg == rbank_reg)));
 
   // A sign write is in flight for that bank only when the record starts right after its close
   a_signs_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n || clr)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || clr)
       (header && (sign_we_reg != 4'd0) && (bin_bank_reg == rbank_reg)) |-> (rd_rem == 16'd0));
 
   a_valid_on_start :
-  assert property (@(posedge clk) disable iff (!rst_n) (state_reg == 2'd0) |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (state_reg == 2'd0) |->
                    (rec_valid == (start_ok && !range_bad_reg)));
 
 endmodule

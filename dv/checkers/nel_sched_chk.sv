@@ -46,21 +46,24 @@ module nel_sched_chk #(
   assign hdr_count   = ready_hdr_reg - ready_head_reg;
   assign out_count   = ready_out_reg - ready_head_reg;
 
+  // Disable on the sampled rst_n. It is released at a clock edge, and disable iff reads current
+  // values, so the last reset edge would otherwise start attempts on values sampled in reset.
+
   // Handshakes hold
   a_job_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && job_valid && !job_ready |=> job_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      job_valid && !job_ready |=> job_valid && $stable(
       job_slot
   ));
   a_disp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (disp_valid & ~disp_ready) != 0 |=> disp_valid == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (disp_valid & ~disp_ready) != 0 |=> disp_valid == $past(
       disp_valid
   ) && $stable(
       disp_slot
   ));
   a_disp_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(disp_valid));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $onehot0(disp_valid));
   a_idle_after_reset :
   assert property (@(posedge clk) past_valid && !$past(
       rst_n
@@ -68,23 +71,24 @@ module nel_sched_chk #(
 
   // Ready-picture queue bounds
   a_ready_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ready_count <= 3'd4);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ready_count <= 3'd4);
   a_hdr_within :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_count <= ready_count);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) hdr_count <= ready_count);
   a_out_within :
-  assert property (@(posedge clk) disable iff (!rst_n) out_count <= ready_count);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) out_count <= ready_count);
   a_hdr_report_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_done_valid |-> hdr_count != ready_count);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      hdr_done_valid |-> hdr_count != ready_count);
   a_out_report_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       out_done_valid[0] |-> out_count != ready_count);
 
   // No dispatch before both header reports
   a_dispatch_after_header :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       disp_load |-> head_dispatchable && hdr_count != 0 && out_count != 0);
   a_one_head_use :
-  assert property (@(posedge clk) disable iff (!rst_n) !(disp_load && undispatched_pop));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(disp_load && undispatched_pop));
 
   // Proof properties, mirrored by the proof harness in dv/formal. Each job is followed from its
   // take to its completion through the header, dispatch and engine reports.
@@ -166,18 +170,20 @@ module nel_sched_chk #(
   end
 
   a_take_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       cmd_valid && cmd_ready |-> !job_inflight[cmd_slot]);
   a_cpl_once :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> job_inflight[cpl_slot]);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      cpl_valid |-> job_inflight[cpl_slot]);
   a_cpl_reports :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_reports_ok);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cpl_valid |-> cpl_reports_ok);
   a_dispatch_reports :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_fire != 0 |-> disp_reports_ok);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      disp_fire != 0 |-> disp_reports_ok);
 
   // A dispatch is offered only to an engine that was ready when it was chosen
   a_dispatch_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) past_valid && $past(
       rst_n
   ) |-> (disp_valid & ~$past(
       disp_valid
@@ -209,11 +215,12 @@ module nel_sched_chk #(
   end
 
   a_dispatch_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_load |=> disp_valid == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) disp_load |=> disp_valid == $past(
       expected_pick
   ));
   a_engine_report_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) (eng_done_valid & eng_idle_seen) == 0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (eng_done_valid & eng_idle_seen) == 0);
 
 endmodule
 

@@ -263,9 +263,12 @@ module nel_stall_mon (
     end
   end
 
+  // Disable on the sampled rst_n. It is released at a clock edge, and disable iff reads current
+  // values, so the last reset edge would otherwise start attempts on values sampled in reset.
+
   // Every counted stall has a label before the counter moves on
   a_counted_stall_noted :
-  assert property (@(posedge clk) disable iff (!rst_n) cnt_pf_stall |-> pending)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cnt_pf_stall |-> pending)
   else $error("nel_stall_mon: prefetch stall counted with no stall in S2 the cycle before");
 
 endmodule
