@@ -1090,30 +1090,37 @@ def align_resend(encode, out):
 
 # Parameter-set slots kept across jobs, each access unit a job with the header error (0 when dispatched) and the
 # segments that H.265 marks bad, taken from the specification
+# The IDR access unit of the base stream with other parameter-set ids and PPS fields
+def slot_variant(idr, sps=None, pps=None, pps_sps=None, slice_pps=None, pps_text='', cut=None):
+    def sps_fn(n, *_):
+        if sps is not None:
+            n.set('sps_seq_parameter_set_id=e%d' % sps)
+
+    def pps_fn(n, *_):
+        n.set(pps_text)
+        if pps is not None:
+            n.set('pps_pic_parameter_set_id=e%d' % pps)
+        if pps_sps is not None:
+            n.set('pps_seq_parameter_set_id=e%d' % pps_sps)
+        n.cut = cut
+
+    def slice_fn(n, *_):
+        if slice_pps is not None:
+            n.set('slice_pic_parameter_set_id=e%d' % slice_pps)
+    return edit(idr, (33, sps_fn), (34, pps_fn), ('slice', slice_fn))[0]
+
+
+def slot_units(au, *kinds):
+    return [e for e in au if nal_type(e[0]) in kinds]
+
+
 def slots(encode, out):
     idr = encode(out, *BASE)[:1]
 
-    def variant(sps=None, pps=None, pps_sps=None, slice_pps=None, pps_text='', cut=None):
-        def sps_fn(n, *_):
-            if sps is not None:
-                n.set('sps_seq_parameter_set_id=e%d' % sps)
+    def variant(**fields):
+        return slot_variant(idr, **fields)
 
-        def pps_fn(n, *_):
-            n.set(pps_text)
-            if pps is not None:
-                n.set('pps_pic_parameter_set_id=e%d' % pps)
-            if pps_sps is not None:
-                n.set('pps_seq_parameter_set_id=e%d' % pps_sps)
-            n.cut = cut
-
-        def slice_fn(n, *_):
-            if slice_pps is not None:
-                n.set('slice_pic_parameter_set_id=e%d' % slice_pps)
-        return edit(idr, (33, sps_fn), (34, pps_fn), ('slice', slice_fn))[0]
-
-    def units(au, *kinds):
-        return [e for e in au if nal_type(e[0]) in kinds]
-
+    units = slot_units
     full = variant(pps=5, slice_pps=5)
     pictures = {k: [e for e in variant(slice_pps=k) if nal_type(e[0]) < 32] for k in (5, 7, 9, 11, 12)}
     jobs = [
@@ -1138,6 +1145,17 @@ def slots(encode, out):
         (pictures[12], 0x13),
         (units(variant(pps=11, pps_sps=6), 34) + pictures[11], 0x12),
     ]
+    return [([au], [(error, set())]) for au, error in jobs]
+
+
+# A picture that names a PPS which failed its checks and which names an SPS slot never written. The
+# interface specification gives HDR_PARAM, as for any picture that refers to a failed parameter set.
+def slots_order(encode, out):
+    idr = encode(out, *BASE)[:1]
+    full = slot_variant(idr, pps=5, slice_pps=5)
+    failed = slot_units(slot_variant(idr, pps=9, pps_sps=3, pps_text='pps_cb_qp_offset=s13'), 34)
+    picture = [e for e in slot_variant(idr, slice_pps=9) if nal_type(e[0]) < 32]
+    jobs = [(full, 0), (failed + picture, 0x11)]
     return [([au], [(error, set())]) for au, error in jobs]
 
 

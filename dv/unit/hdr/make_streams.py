@@ -165,7 +165,7 @@ def check_outcome(job, section, outcome, k, prefix):
 
 
 # Write the stream, the model's job list, the testbench's job script and the expected results, one job per access unit
-def write_case(aus, max_w, prefix, reset_job=None, tools=None, outcomes=None):
+def write_case(aus, max_w, prefix, reset_job=None, reset_cycles=4, tools=None, outcomes=None):
     data = bytearray()
     layout = []
     for au in aus:
@@ -183,7 +183,7 @@ def write_case(aus, max_w, prefix, reset_job=None, tools=None, outcomes=None):
     # Present each NAL unit as nel_nal does, with its RBSP bytes and their raw addresses
     nal_total = 0
     with open(prefix + '.jobs', 'w') as jobs:
-        jobs.write('R %d\n' % reset_job if reset_job is not None else '')
+        jobs.write('R %d %d\n' % (reset_job, reset_cycles) if reset_job is not None else '')
         for k, (start, heads) in enumerate(layout):
             jobs.write('J %x %x %d\n' % (BASE + start, ends[k] - start, len(heads)))
             for i, head in enumerate(heads):
@@ -343,6 +343,15 @@ def main():
     # Parameter-set slots kept across jobs, and slice header checks against the PPS and the reference sets
     write_outcomes(craft.slots, out)
     write_outcomes(craft.slice_checks, out)
+
+    # The first six slot jobs, a reset of one cycle in the sixth, once SPS 3 and PPS 9 have joined SPS 0 and
+    # PPS 5 so that the reset empties slots other than those last parsed, and the six jobs again
+    first = [au for aus, _ in craft.slots(encode, out)[:6] for au in aus]
+    write_case(first + first, 8192, os.path.join(out, 'slots_reset'), reset_job=5, reset_cycles=1)
+
+    # A picture that names a failed PPS whose SPS slot is empty, with the outcomes left to the model
+    write_case([au for aus, _ in craft.slots_order(encode, out) for au in aus], 8192,
+               os.path.join(out, 'slots_order'))
 
     # Check the model's parse of the crafted headers, all legal, against ffmpeg's
     compare = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'scripts', 'hdr_compare.py')

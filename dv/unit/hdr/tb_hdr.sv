@@ -36,6 +36,7 @@ module tb;
   longint unsigned exp_word[$];
 
   int reset_job = -1;
+  int reset_cycles = 4;
   bit from_reset = 0;
   bit empty_job = 0;
   int passed = 0;
@@ -65,7 +66,7 @@ module tb;
       code = $fscanf(fd, "%s", tag);
       if (code != 1 || tag == "X") break;
       if (tag == "R") begin
-        code = $fscanf(fd, "%d", reset_job);
+        code = $fscanf(fd, "%d %d", reset_job, reset_cycles);
       end else if (tag == "J") begin
         code = $fscanf(fd, "%h %h %d", a, b, n);
         job_addr.push_back(a);
@@ -506,11 +507,11 @@ module tb;
       if (j == reset_job) begin
         repeat ($urandom_range(30, 300)) @(posedge clk);
         rst_n <= 1'b0;
-        repeat (4) @(posedge clk);
+        repeat (reset_cycles) @(posedge clk);
         rst_n <= 1'b1;
         from_reset = 1'b1;
         passed++;
-        $display("job %0d: reset in mid-job", j);
+        $display("job %0d: %0d-cycle reset in mid-job", j, reset_cycles);
         continue;
       end
       fork

@@ -15,7 +15,7 @@ HDR_UNIT_SETS := natural:8192:0 crafted:8192:0 syntax:8192:0 errors:8192:0 damag
   size_large:8192:0 size_small:4096:0 short:8192:0 rext:8192:0 rext_errors:8192:0 ts_tools:8192:0 crafted:8192:60 \
   syntax:8192:60 errors:8192:30 rext:8192:60 ts_tools:8192:60 ts_resend:8192:0 ts_resend:8192:60 ts_midpic:8192:0 \
   rice:8192:0 rice:8192:60 rice_resend:8192:0 rice_resend:8192:60 align:8192:0 align:8192:60 align_resend:8192:0 \
-  align_resend:8192:60 slots:8192:0 slots:8192:60 slice_checks:8192:0 slice_checks:8192:60
+  align_resend:8192:60 slots:8192:0 slots:8192:60 slots_reset:8192:0 slots_reset:8192:60 slice_checks:8192:0 slice_checks:8192:60
 
 $(HDR_UNIT_BUILD)/files.f: $(HDR_UNIT_SOURCES) $(HDR_UNIT_DIR)/unit.mk
 	@mkdir -p $(dir $@)
@@ -51,3 +51,13 @@ test_hdr: $(HDR_UNIT_BUILD)/files.f $(HDR_UNIT_BUILD)/cases/stamp
 	$(call hdr_sets,$(HDR_UNIT_SETS))
 
 UNIT_TESTS += test_hdr
+
+# Cases that fail against the design today, listed in dv/known_failures.txt
+HDR_KNOWN_SETS := slots_order:8192:0
+
+.PHONY: test_hdr_known
+test_hdr_known: $(HDR_UNIT_BUILD)/files.f $(HDR_UNIT_BUILD)/cases/stamp
+	@echo "test_hdr_known: header path cases that fail today, seed $(SEED)"
+	$(call hdr_sets,$(HDR_KNOWN_SETS))
+
+UNIT_TESTS += test_hdr_known
