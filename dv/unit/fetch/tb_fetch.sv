@@ -83,6 +83,9 @@ module tb #(
   int error_mod;
   int flush_rate;
   int midreset_cycle;
+  int midreset_cycles;
+  bit midreset_held;
+  bit refuse_beats;
   longint cycle;
   int passed;
   int failed;
@@ -301,8 +304,8 @@ module tb #(
           rq_len[s*32+:32] <= ($urandom_range(0, 199) == 0) ? 32'd0 : 32'(pick_len(s));
         end
 
-        rd_ready[s] <= ($urandom_range(0, 99) < 80);
-        fl_req[s]   <= (flush_rate > 0) && ($urandom_range(0, flush_rate - 1) == 0);
+        rd_ready[s] <= !refuse_beats && ($urandom_range(0, 99) < 80);
+        fl_req[s]   <= !refuse_beats && (flush_rate > 0) && ($urandom_range(0, flush_rate - 1) == 0);
       end
     end
   end
@@ -315,6 +318,8 @@ module tb #(
     if (!$value$plusargs("errmod=%d", error_mod)) error_mod = 97;
     if (!$value$plusargs("flush=%d", flush_rate)) flush_rate = 4000;
     if (!$value$plusargs("midreset=%d", midreset_cycle)) midreset_cycle = 0;
+    if (!$value$plusargs("midreset_cycles=%d", midreset_cycles)) midreset_cycles = 3;
+    midreset_held = $test$plusargs("midreset_held");
     $display("tb_fetch: latency %0d (0 random), %0d ranges per stream, error 1/%0d blocks",
              latency, ranges_per_stream, error_mod);
     passed = 0;
@@ -332,9 +337,24 @@ module tb #(
       @(posedge clk);
       cycle++;
       if (midreset_cycle > 0 && cycle == midreset_cycle) begin
-        $display("tb_fetch: reset at cycle %0d with traffic in flight", cycle);
+        // Land the reset on a beat that waits, and refuse it again at the first reset edge
+        if (midreset_held) begin
+          int waited;
+          waited = 0;
+          do begin
+            @(negedge clk);
+            waited++;
+          end while ((rd_valid & ~rd_ready & ~fl_req) == '0 && waited < 10000);
+          if (waited == 10000) fail("no waiting beat for the reset to land on");
+          refuse_beats = 1'b1;
+          @(posedge clk);
+          cycle++;
+        end
+        $display("tb_fetch: %0d-cycle reset at cycle %0d with traffic in flight", midreset_cycles,
+                 cycle);
         rst_n <= 1'b0;
-        repeat (3) @(posedge clk);
+        repeat (midreset_cycles) @(posedge clk);
+        refuse_beats = 1'b0;
         rst_n <= 1'b1;
       end
       if (cycle % 20000 == 0) begin

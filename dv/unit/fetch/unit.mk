@@ -8,6 +8,7 @@ FETCH_RUNS := \
 	1:+lat=200 \
 	2:+lat=0:+flush=1500 \
 	3:+lat=0:+errmod=31:+midreset=25000 \
+	5:+lat=0:+errmod=31:+midreset=25000:+midreset_cycles=1:+midreset_held \
 	4:+lat=200:-GNUM_ENGINES=1:+ranges=200
 
 test_fetch:

@@ -90,6 +90,9 @@ module tb #(
   int error_mod;
   int small_pct;
   int midreset_cycle;
+  int midreset_cycles;
+  bit midreset_held;
+  bit refuse_beats;
   longint cycle;
   int passed;
   int failed;
@@ -362,8 +365,8 @@ module tb #(
         if (int'(m_axi_awaddr[31:28]) != aw.id) fail("burst outside its source's buffers");
         aw_q.push_back(aw);
       end
-      m_axi_awready <= ($urandom_range(0, 3) != 0);
-      m_axi_wready  <= ($urandom_range(0, 3) != 0);
+      m_axi_awready <= !refuse_beats && ($urandom_range(0, 3) != 0);
+      m_axi_wready  <= !refuse_beats && ($urandom_range(0, 3) != 0);
 
       // Responses in order per ID, interleaved across IDs
       if (m_axi_bvalid && m_axi_bready) begin
@@ -400,6 +403,8 @@ module tb #(
     if (!$value$plusargs("errmod=%d", error_mod)) error_mod = 211;
     if (!$value$plusargs("small=%d", small_pct)) small_pct = 25;
     if (!$value$plusargs("midreset=%d", midreset_cycle)) midreset_cycle = 0;
+    if (!$value$plusargs("midreset_cycles=%d", midreset_cycles)) midreset_cycles = 3;
+    midreset_held = $test$plusargs("midreset_held");
     $display("tb_out: %0d sources, %0d jobs each, B latency %0d, error 1/%0d blocks", NSRC,
              jobs_per_source, b_latency, error_mod);
     passed = 0;
@@ -417,8 +422,23 @@ module tb #(
       @(posedge clk);
       cycle++;
       if (midreset_cycle > 0 && cycle == midreset_cycle) begin
+        // Land the reset on a data beat that waits, and refuse it again at the first reset edge
+        if (midreset_held) begin
+          int waited;
+          waited = 0;
+          do begin
+            @(negedge clk);
+            waited++;
+          end while (!(m_axi_wvalid && !m_axi_wready) && waited < 10000);
+          if (waited == 10000) fail("no waiting data beat for the reset to land on");
+          refuse_beats = 1'b1;
+          @(posedge clk);
+          cycle++;
+        end
+
         // Restart every source on fresh buffers
-        $display("tb_out: reset at cycle %0d with traffic in flight", cycle);
+        $display("tb_out: %0d-cycle reset at cycle %0d with traffic in flight", midreset_cycles,
+                 cycle);
         rst_n <= 1'b0;
         @(posedge clk);
         for (int s = 0; s < NSRC; s++) begin
@@ -433,7 +453,8 @@ module tb #(
         for (int s = 0; s < NSRC; s++) begin
           for (int j = 0; j < jobs_per_source; j++) build_job(s, j + 64);
         end
-        repeat (2) @(posedge clk);
+        refuse_beats = 1'b0;
+        repeat (midreset_cycles - 1) @(posedge clk);
         rst_n <= 1'b1;
       end
       if (cycle % 20000 == 0) begin

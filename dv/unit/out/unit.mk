@@ -9,6 +9,7 @@ OUT_RUNS := \
 	2:+jobs=20:+errmod=67 \
 	3:+jobs=20:+small=60:+blat=0 \
 	5:+jobs=16:+midreset=9000 \
+	6:+jobs=16:+midreset=9000:+midreset_cycles=1:+midreset_held \
 	4:+jobs=30:-GNUM_ENGINES=1
 
 test_out:
