@@ -438,8 +438,9 @@ module tb_bin;
       gap   <= 1'b0;
     end else if (resets_done < NUM_RESETS && cur >= 0 && cur >= reset_at[resets_done] && !perf_now
                  && op_err[cur] == 0 && !save_after[cur]) begin
-      // Reset under traffic, then resume at the next case; the skipped part holds no save
-      reset_hold              <= 3;
+      // Reset under traffic for one cycle or three, then resume at the next case; the skipped
+      // part holds no save
+      reset_hold              <= (resets_done % 2 == 0) ? 1 : 3;
       resets_done             <= resets_done + 1;
       case_skip[op_case[cur]] <= 1'b1;
     end else begin
