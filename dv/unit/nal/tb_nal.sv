@@ -980,6 +980,37 @@ module tb_nal;
       run_header_job($urandom_range(1, 8), 100, 1'b1, 1'b0);
     end
 
+    $display("tb_nal: header mode, reset of one or two cycles in mid access unit, then a fresh one");
+    for (int j = 0; j < 6; j++) begin
+      gen_au(8, 80, 1'b1);
+      gap_percent = 0;
+      job_abandon = 1'b1;
+      abandon_after = $urandom_range(7, 12);
+      err_beat = -1;
+      @(negedge clk);
+      start <= 1'b1;
+      start_addr <= au_base;
+      @(negedge clk);
+      start <= 1'b0;
+      drive_au();
+
+      // Reset while the first unit waits to be taken
+      wait_count = 0;
+      @(negedge clk);
+      while (!nu_valid && wait_count < TIMEOUT) begin
+        @(negedge clk);
+        wait_count++;
+      end
+      check(nu_valid, "a unit waits at the reset");
+      @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (1 + j % 2) @(posedge clk);
+      rst_n <= 1'b1;
+      job_abandon = 1'b0;
+      gap_percent = 20;
+      run_header_job($urandom_range(1, 8), 100, 1'b1, 1'b0);
+    end
+
     $display("tb_nal: header mode, window and skip rates");
     run_rate_job();
 
