@@ -82,8 +82,8 @@ routed netlist equal to the RTL. A unit passes only when every figure is
 present and the router reports no DRC violation, no net is unrouted, the
 setup and hold slack are zero or more at both corners, and the equivalence
 check passes. ``build/pnr/UNIT/summary.txt`` holds the figures of one unit.
-Set ``PNR_JOBS`` to run several units at once. Each unit takes between 2 and
-15 minutes on 8 cores.
+Set ``PNR_JOBS`` to run several units at once, and ``PNR_CORES`` to limit the
+cores of each. A unit takes up to 15 minutes on 8 cores.
 
 Where the RTL leaves a value unknown, as in a read past the end of an array
 that simulation gives as x, the equivalence check lets the netlist hold any
@@ -105,12 +105,21 @@ delays. An input path therefore needs no hold buffers for the delay of the
 tree, and it gets no more setup time than the assembled block gives it. The
 flow's own hold repair is the only one.
 
-The insertion delay is one figure for both corners. The units' own trees
-take about 100 to 190 ps at the WC corner and 60 to 100 ps at the BC
-corner, so the BC corner times an output as if the flip-flop behind the
-port were clocked some 100 ps later than the unit's own. The repair
-buffers those outputs for hold, and the worst BC hold slack of most units lies on an
-output, a few ps above zero.
+The insertion delay is one figure for both corners. The units' own trees,
+except that of ``nel_hdr``, take about 100 to 190 ps at the WC corner and 60
+to 100 ps at the BC corner, so the BC corner times an output as if the
+flip-flop behind the port were clocked some 100 ps later than the unit's
+own. The repair buffers those outputs for hold, and the worst BC hold slack
+of most units lies on an output, a few ps above zero.
+
+The tree of ``nel_hdr``, the unit with the largest area and the most macros
+(33), takes 275 to 345 ps at the WC corner and 170 to 205 ps at the BC
+corner. At the WC corner its ports are therefore timed as if the flip-flops
+around it were clocked up to 145 ps earlier than its own. Every path through
+its ports keeps at least 354.1 ps of setup slack and 148.4 ps of hold slack
+at that corner, more than that difference. These figures come from
+``report_clock_latency`` and ``report_checks`` on the layout of ``make
+pnr_nel_hdr``.
 
 Gate-level checks
 =================
@@ -136,12 +145,12 @@ clock.
 Results
 =======
 
-Every figure below holds for the RTL of revision ``9f0fd08`` unless its
+Every figure below holds for the RTL of revision ``043b2ed`` unless its
 row names another revision. Each layout row names the revision of its run,
-at which the unit's RTL was the same as at ``9f0fd08``. Slack is in ps and
-area in um2. Cells are standard cells, with fill and tap cells left out of
-the layout counts. The layout area includes the macros, which take 817.2 of
-the 1,854.6 um2 of ``nel_csr``.
+at which the unit's RTL was the same as at ``043b2ed``. Slack is in ps and
+area in um2. Cells are standard cells. The layout counts include the tap
+cells and leave out the fill cells. The layout area includes the macros,
+which take 817.2 of the 1,854.6 um2 of ``nel_csr``.
 
 Full design
 -----------
@@ -157,34 +166,38 @@ Full design
      - slack at 450 MHz
    * - ``make synth``
      - ``nel_top_large``
-     - 513,222
-     - 117,838.7
-     - -13 (missed)
-     - 20
+     - 509,772
+     - 117,637.8
+     - 5
+     - 38
    * - ``make gate_netlist``
      - ``nel_top_small``
-     - 189,492
-     - 71,153.1
-     - 16
-     - 49
+     - 188,092
+     - 71,049.4
+     - 9
+     - 42
 
-The small build meets 450 MHz with 16 ps beyond the 33 ps asked. Its
-latest path runs from the coding tree's CU size register
-(``u_ctu.u_ctl.cu_log2_reg``) through the candidate's context index to
-``s2_state_reg``, a path of S1.
+The small build meets 450 MHz with 9 ps beyond the 33 ps asked. Its latest
+path runs from the entry index of the slice header's POC lists
+(``u_hdr.u_seg.u_pocs.idx_reg``) through the delta select and the 32-bit sum
+into the short-term POC register (``u_hdr.u_seg.u_pocs.st_poc_reg``), the
+path that is also the worst WC setup path of the routed ``nel_hdr``.
 
-The large build misses the 33 ps asked by 13 ps, so ``make synth`` fails,
-although the estimate still leaves 20 ps at 450 MHz. Its latest path runs
-from the byte feed's offset register (``u_bin.u_feed.off_reg``) through the
-decided bin and the number of record words that it pushes into the word
-count of the coding tree's record queue (``u_ctu.u_rec.count_reg``), a path
-of the decided bin. The routed engine keeps 267.9 ps on the same path at the
-WC corner (see Bin loop), and the netlist of ``make synth_paths``, which asks
-100 ps of every path from the decoder into the owners, keeps that margin on
-it. The estimate of either build moves by some tens of ps when any RTL
-changes, because synthesis draws its cells anew, so a figure holds for its
-own revision only. The margin of the bin loop itself is measured apart
-(below).
+The large build meets 450 MHz with 5 ps beyond the 33 ps asked, so ``make
+synth`` passes. Its latest path runs from the tile column register of the
+picture set-up (``u_hdr.u_pic.tile_x_reg``) through the column boundary
+select and the multiplier into the product register
+(``u_hdr.u_pic.prod_reg``), outside the bin loop. The estimate of either
+build moves by some tens of ps when any RTL changes, because synthesis draws
+its cells anew, so a figure holds for its own revision only. On the RTL of
+``9f0fd08``, which differs from this one only in ``nel_hdr_slice``, the
+large build missed the 33 ps by 13 ps on a path of the decided bin, from the
+byte feed's offset register (``u_bin.u_feed.off_reg``) to the word count of
+the coding tree's record queue (``u_ctu.u_rec.count_reg``). The routed
+engine keeps 267.9 ps on that path at the WC corner (see Bin loop), and the
+netlist of ``make synth_paths``, which asks 100 ps of every path from the
+decoder into the owners, keeps that margin on it. The margin of the bin loop
+itself is measured apart (below).
 
 Bin loop
 --------
@@ -272,7 +285,7 @@ below the estimate. The lines tell which paths from the decoder are the
 deepest, not how much they keep. ``make synth`` times its written netlist
 again for them.
 
-The first row below was measured on ``9f0fd08``. The second comes from
+The first row below was measured on ``043b2ed``. The second comes from
 release 1.0, when ``make synth_paths`` asked for the S2 margin alone, and
 was not repeated.
 
@@ -287,13 +300,13 @@ was not repeated.
      - area
      - slack (estimate)
    * - ``make synth_paths``
-     - ``9f0fd08``
+     - ``043b2ed``
      - S2 registers of the large build (92) and the decided-bin group
        (16,668 bits)
      - 100 and 100
-     - 526,274
-     - 118,925.4
-     - 18
+     - 527,611
+     - 119,031.0
+     - 24
    * - ``make synth_paths PATHS_MARGIN=400``, S2 registers alone
      - ``18d1599``
      - S2 registers of the large build (88)
@@ -302,14 +315,15 @@ was not repeated.
      - 116,079.6
      - 55
 
-The run meets the clock with 18 ps beyond both margins, so every path into
+The run meets the clock with 24 ps beyond both margins, so every path into
 the S2 registers, and every path from the decoder's registers into an owner
 register, has at least 100 ps to spare at 450 MHz by the estimate. Its
-latest path runs from the residual unit's ``u_res.u_sig.lx_reg`` through the
-candidate's context index to ``s2_state_reg``, and the next two, 28.5 and
-29.6 ps beyond, start in the residual unit's ``scan_reg`` and the coding
-tree's phase register (``u_ctu.u_ctl.phase_reg``). The S2 group holds the
-``s2_align_reg`` of each engine beside the registers of release 1.0.
+latest path runs from the residual unit's ``u_res.scan_reg`` through the
+candidate's context index to ``s2_state_reg``, and the next two, 24.9 and
+35.4 ps beyond, start in the transform tree's depth register
+(``u_ctu.u_tt.t_depth_reg``) and in the ``scan_reg`` of another engine. The
+S2 group holds the ``s2_align_reg`` of each engine beside the registers of
+release 1.0.
 
 The decided-bin group holds 229 registers and 16,668 bits for the four
 engines, 4,167 bits of each engine. The wide record and syntax storage of
@@ -387,16 +401,16 @@ the bin itself. Every path into the group keeps the 100 ps asked.
 
 The summaries of ``make synth`` and ``make synth_paths`` list the three
 paths from the decoder's registers that synthesis times as the deepest. On
-``9f0fd08`` they end in the residual unit's bypass decoder
-(``u_res.u_byp.risky_reg``, ``u_res.u_byp.rice_hot_reg`` and the suffix
-lengths ``u_res.u_byp.u_suffix.length_at``). Their slack by path, some -860
-to -950 ps, comes from ideal clocks and no repair of large fan-outs and says
-nothing of the margin they keep. Layout gives the figures instead. The
-corner timing of ``make pnr`` reports the three worst setup paths from the
-decoder's range, offset and multiple registers and the byte feed's offset
-register at the WC corner of the routed unit. The rows of ``nel_eng`` come
-from its layout on ``9f0fd08``, and the row of ``nel_bin`` from
-``a9d2945``:
+``043b2ed`` they end in the residual unit's bypass decoder, those of ``make
+synth`` in its accumulator (``u_res.u_byp.accumulator_reg``, about -640 ps)
+and those of ``make synth_paths`` in the suffix lengths
+(``u_res.u_byp.u_suffix.length_at``, about -940 ps). Their slack by path
+comes from ideal clocks and no repair of large fan-outs and says nothing of
+the margin they keep. Layout gives the figures instead. The corner timing of
+``make pnr`` reports the three worst setup paths from the decoder's range,
+offset and multiple registers and the byte feed's offset register at the WC
+corner of the routed unit. The rows of ``nel_eng`` come from its layout on
+``9f0fd08``, and the row of ``nel_bin`` from ``a9d2945``:
 
 .. list-table::
    :header-rows: 1
@@ -587,14 +601,14 @@ below 10 ps therefore still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_hdr``
-     - ``7037546``
-     - 56,641
+     - ``043b2ed``
+     - 58,648
      - 33
-     - 51,332.9
-     - 219.4
-     - 53.0
-     - 600.3
-     - 12.7
+     - 51,366.3
+     - 178.2
+     - 53.3
+     - 610.0
+     - 13.8
      - 0
      - 0
      - equivalent, x as don't-care
@@ -630,8 +644,7 @@ Gate level
 ----------
 
 The simulations below ran on the netlist of ``make gate_netlist`` (Full
-design), with the testbenches of revision ``5fa79dc``, whose RTL is that of
-``9f0fd08``.
+design), with the testbenches of revision ``043b2ed``.
 
 .. list-table::
    :header-rows: 1
@@ -654,8 +667,11 @@ Not run
 
 ``make pnr`` was not run in one piece. Each unit was laid out with its own
 target at the revision that its row names, and a unit was laid out again
-whenever its RTL changed. No KLayout DRC or LVS is run, because the ASAP7 platform gives no sign-off
-deck beyond the router's own checks. The full design is synthesized and
-timed but never laid out. Of the top-level tests, only ``registers`` and
-one picture of ``natural`` run on the netlist, because the others take too
-long at gate level for the sign-off run.
+whenever its RTL changed. No KLayout DRC or LVS is run, because the ASAP7
+platform gives no sign-off deck beyond the router's own checks. The full
+design is synthesized and timed but never laid out. Of the top-level tests,
+only ``registers`` and one picture of ``natural`` run on the netlist,
+because the others take too long at gate level for the sign-off run. The
+gate-level checks run in the simulator alone. Verilator holds no unknown
+values, so it cannot start the netlist unknown, and no target builds the
+netlist in Verilator.
