@@ -113,13 +113,15 @@ own. The repair buffers those outputs for hold, and the worst BC hold slack
 of most units lies on an output, a few ps above zero.
 
 The tree of ``nel_hdr``, the unit with the largest area and the most macros
-(33), takes 275 to 345 ps at the WC corner and 170 to 205 ps at the BC
+(33), takes about 280 to 350 ps at the WC corner and 165 to 215 ps at the BC
 corner. At the WC corner its ports are therefore timed as if the flip-flops
-around it were clocked up to 145 ps earlier than its own. Every path through
-its ports keeps at least 354.1 ps of setup slack and 148.4 ps of hold slack
-at that corner, more than that difference. These figures come from
-``report_clock_latency`` and ``report_checks`` on the layout of ``make
-pnr_nel_hdr``.
+around it were clocked up to 150 ps earlier than its own, which makes the
+setup check of an input and the hold check of an output optimistic by as
+much. Every path from an input into its registers keeps at least 276.4 ps of
+setup slack at that corner, and every path from its registers to an output
+at least 249.0 ps of hold slack, more than that difference. These figures
+come from ``report_clock_latency`` and ``find_timing_paths`` run on the
+layout of ``make pnr_nel_hdr`` outside the target.
 
 Gate-level checks
 =================
@@ -145,9 +147,9 @@ clock.
 Results
 =======
 
-Every figure below holds for the RTL of revision ``043b2ed`` unless its
+Every figure below holds for the RTL of revision ``0a2b7ec`` unless its
 row names another revision. Each layout row names the revision of its run,
-at which the unit's RTL was the same as at ``043b2ed``. Slack is in ps and
+at which the unit's RTL was the same as at ``0a2b7ec``. Slack is in ps and
 area in um2. Cells are standard cells. The layout counts include the tap
 cells and leave out the fill cells. The layout area includes the macros,
 which take 817.2 of the 1,854.6 um2 of ``nel_csr``.
@@ -166,38 +168,29 @@ Full design
      - slack at 450 MHz
    * - ``make synth``
      - ``nel_top_large``
-     - 509,772
-     - 117,637.8
-     - 5
-     - 38
+     - 509,642
+     - 117,641.1
+     - 2
+     - 35
    * - ``make gate_netlist``
      - ``nel_top_small``
-     - 188,092
-     - 71,049.4
-     - 9
-     - 42
+     - 188,474
+     - 71,087.0
+     - 5
+     - 38
 
-The small build meets 450 MHz with 9 ps beyond the 33 ps asked. Its latest
-path runs from the entry index of the slice header's POC lists
-(``u_hdr.u_seg.u_pocs.idx_reg``) through the delta select and the 32-bit sum
-into the short-term POC register (``u_hdr.u_seg.u_pocs.st_poc_reg``), the
-path that is also the worst WC setup path of the routed ``nel_hdr``.
+The small build meets 450 MHz with 5 ps beyond the 33 ps asked. Its latest
+path runs from the end address of the NAL unit reader
+(``u_nal.u_read.end_reg``) to the word count of the NAL data FIFO
+(``u_nal.u_data_fifo.ram_count_reg``).
 
-The large build meets 450 MHz with 5 ps beyond the 33 ps asked, so ``make
-synth`` passes. Its latest path runs from the tile column register of the
-picture set-up (``u_hdr.u_pic.tile_x_reg``) through the column boundary
-select and the multiplier into the product register
-(``u_hdr.u_pic.prod_reg``), outside the bin loop. The estimate of either
-build moves by some tens of ps when any RTL changes, because synthesis draws
-its cells anew, so a figure holds for its own revision only. On the RTL of
-``9f0fd08``, which differs from this one only in ``nel_hdr_slice``, the
-large build missed the 33 ps by 13 ps on a path of the decided bin, from the
-byte feed's offset register (``u_bin.u_feed.off_reg``) to the word count of
-the coding tree's record queue (``u_ctu.u_rec.count_reg``). The routed
-engine keeps 267.9 ps on that path at the WC corner (see Bin loop), and the
-netlist of ``make synth_paths``, which asks 100 ps of every path from the
-decoder into the owners, keeps that margin on it. The margin of the bin loop
-itself is measured apart (below).
+The large build meets 450 MHz with 2 ps beyond the 33 ps asked, so ``make
+synth`` passes. Its latest path runs from the count of the descriptor
+reader's slice segment record queue (``u_desc.rq_count_reg``) to the range
+lengths of the queued records (``u_desc.rq_len_reg``), outside the bin loop.
+The estimate of either build moves by some tens of ps when any RTL changes,
+because synthesis draws its cells anew, so a figure holds for its own
+revision only. The margin of the bin loop is measured apart (below).
 
 Bin loop
 --------
@@ -285,7 +278,7 @@ below the estimate. The lines tell which paths from the decoder are the
 deepest, not how much they keep. ``make synth`` times its written netlist
 again for them.
 
-The first row below was measured on ``043b2ed``. The second comes from
+The first row below was measured on ``0a2b7ec``. The second comes from
 release 1.0, when ``make synth_paths`` asked for the S2 margin alone, and
 was not repeated.
 
@@ -300,13 +293,13 @@ was not repeated.
      - area
      - slack (estimate)
    * - ``make synth_paths``
-     - ``043b2ed``
+     - ``0a2b7ec``
      - S2 registers of the large build (92) and the decided-bin group
        (16,668 bits)
      - 100 and 100
-     - 527,611
-     - 119,031.0
-     - 24
+     - 526,489
+     - 118,918.3
+     - 0
    * - ``make synth_paths PATHS_MARGIN=400``, S2 registers alone
      - ``18d1599``
      - S2 registers of the large build (88)
@@ -315,15 +308,15 @@ was not repeated.
      - 116,079.6
      - 55
 
-The run meets the clock with 24 ps beyond both margins, so every path into
-the S2 registers, and every path from the decoder's registers into an owner
-register, has at least 100 ps to spare at 450 MHz by the estimate. Its
-latest path runs from the residual unit's ``u_res.scan_reg`` through the
-candidate's context index to ``s2_state_reg``, and the next two, 24.9 and
-35.4 ps beyond, start in the transform tree's depth register
-(``u_ctu.u_tt.t_depth_reg``) and in the ``scan_reg`` of another engine. The
-S2 group holds the ``s2_align_reg`` of each engine beside the registers of
-release 1.0.
+The run meets the clock with both margins and 0.2 ps beyond them on its
+latest path, so every path into the S2 registers, and every path from the
+decoder's registers into an owner register, has at least 100 ps to spare at
+450 MHz by the estimate. That path runs from the residual unit's transform
+block size register (``u_res.log2_reg``) through the candidate's context
+index to ``s2_state_reg``, and the next two, 12.5 and 15.2 ps beyond, start
+in the coding tree's phase register (``u_ctu.u_ctl.phase_reg``) and CTB
+size register (``u_ctu.log2_ctb_reg``) of other engines. The S2 group holds
+the ``s2_align_reg`` of each engine beside the registers of release 1.0.
 
 The decided-bin group holds 229 registers and 16,668 bits for the four
 engines, 4,167 bits of each engine. The wide record and syntax storage of
@@ -401,16 +394,17 @@ the bin itself. Every path into the group keeps the 100 ps asked.
 
 The summaries of ``make synth`` and ``make synth_paths`` list the three
 paths from the decoder's registers that synthesis times as the deepest. On
-``043b2ed`` they end in the residual unit's bypass decoder, those of ``make
-synth`` in its accumulator (``u_res.u_byp.accumulator_reg``, about -640 ps)
-and those of ``make synth_paths`` in the suffix lengths
-(``u_res.u_byp.u_suffix.length_at``, about -940 ps). Their slack by path
-comes from ideal clocks and no repair of large fan-outs and says nothing of
-the margin they keep. Layout gives the figures instead. The corner timing of
-``make pnr`` reports the three worst setup paths from the decoder's range,
-offset and multiple registers and the byte feed's offset register at the WC
-corner of the routed unit. The rows of ``nel_eng`` come from its layout on
-``9f0fd08``, and the row of ``nel_bin`` from ``a9d2945``:
+``0a2b7ec`` they end in the residual unit's bypass decoder, those of ``make
+synth`` in the suffix lengths (``u_res.u_byp.u_suffix.length_at``) and the
+level decoder (``u_res.u_byp.u_level.need_reg`` and ``second_last``), about
+-840 to -850 ps, and those of ``make synth_paths`` in the one-hot Rice
+parameter (``u_res.u_byp.rice_hot_reg``), about -905 to -925 ps. Their
+slack by path comes from ideal clocks and no repair of large fan-outs and
+says nothing of the margin they keep. Layout gives the figures instead. The
+corner timing of ``make pnr`` reports the three worst setup paths from the
+decoder's range, offset and multiple registers and the byte feed's offset
+register at the WC corner of the routed unit. The rows of ``nel_eng`` come
+from its layout on ``9f0fd08``, and the row of ``nel_bin`` from ``a9d2945``:
 
 .. list-table::
    :header-rows: 1
@@ -601,14 +595,14 @@ below 10 ps therefore still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_hdr``
-     - ``043b2ed``
-     - 58,648
+     - ``0a2b7ec``
+     - 59,463
      - 33
-     - 51,366.3
-     - 178.2
-     - 53.3
-     - 610.0
-     - 13.8
+     - 51,411.7
+     - 222.9
+     - 54.4
+     - 621.8
+     - 11.5
      - 0
      - 0
      - equivalent, x as don't-care
@@ -644,7 +638,7 @@ Gate level
 ----------
 
 The simulations below ran on the netlist of ``make gate_netlist`` (Full
-design), with the testbenches of revision ``043b2ed``.
+design), with the testbenches of revision ``0a2b7ec``.
 
 .. list-table::
    :header-rows: 1
