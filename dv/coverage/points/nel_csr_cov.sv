@@ -16,29 +16,29 @@ module nel_csr_cov (
 
   // Push into a full command queue
   c_push_full :
-  cover property (@(posedge clk) disable iff (!rst_n) push_req && cq_full);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) push_req && cq_full);
 
   // Pop of an empty completion ring
   c_pop_empty :
-  cover property (@(posedge clk) disable iff (!rst_n) pop_req && !head_valid);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) pop_req && !head_valid);
 
   // Full ring holds the queue back
   c_ring_full_waiting :
-  cover property (@(posedge clk) disable iff (!rst_n) ring_full && !cq_full && push_req);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) ring_full && !cq_full && push_req);
 
   // Push in the cycle a job is taken
   c_push_on_take :
-  cover property (@(posedge clk) disable iff (!rst_n) push_req && take);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) push_req && take);
 
   // Pop while another completion lands
   c_pop_on_landing :
-  cover property (@(posedge clk) disable iff (!rst_n) pop_req && head_valid && cpl_valid);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) pop_req && head_valid && cpl_valid);
 
   c_read_with_write :
-  cover property (@(posedge clk) disable iff (!rst_n) read_and_write);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) read_and_write);
 
   c_irq :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(rst_n) && $rose(irq));
 
 endmodule
 

@@ -20,20 +20,20 @@ module nel_ctu_intra_cov (
 
   // Three-word CU record of a 4:4:4 NxN CU
   c_cu_record_three_words :
-  cover property (@(posedge clk) disable iff (!rst_n) cu_push && cu_push_n == 3'd3);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) cu_push && cu_push_n == 3'd3);
 
   // intra_chroma_pred_mode of the last partition of a 4:4:4 NxN CU
   c_chroma_mode_fourth_partition :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       fire && phase_reg == IP_CHR0 && chroma_split && pu_reg == 2'd3);
 
   // Last sample of a 4:2:2 chroma PCM component, and of a 4:4:4 one of 32x32 samples
   c_pcm_chroma_422 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       fire && phase_reg == IP_PCM_RAW && pcm_last && pcm_cidx_reg == 2'd2 && chroma_format == 2'd2);
 
   c_pcm_chroma_444_1024 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       fire && phase_reg == IP_PCM_RAW && pcm_last && pcm_cidx_reg != 2'd0 && pcm_count == 11'd1024);
 
 endmodule

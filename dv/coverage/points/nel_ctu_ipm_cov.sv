@@ -9,11 +9,11 @@ module nel_ctu_ipm_cov (
 );
 
   c_map_422_mode_11 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       chroma_fire && chroma_format == 2'd2 && chroma_idc == 6'd11);
 
   c_map_422_mode_14 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       chroma_fire && chroma_format == 2'd2 && chroma_idc == 6'd14);
 
 endmodule

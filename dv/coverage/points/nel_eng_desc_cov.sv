@@ -27,57 +27,57 @@ module nel_eng_desc_cov (
 
   // Read errors in each parse phase, for the current and the pending picture
   c_error_picture :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       (state_reg == DR_DATA) && ds_rd_valid && ds_rd_err && (phase_reg == PH_PIC));
 
   c_error_head :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       (state_reg == DR_DATA) && ds_rd_valid && ds_rd_err && (phase_reg == PH_HEAD));
 
   c_error_entry :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       (state_reg == DR_DATA) && ds_rd_valid && ds_rd_err && (phase_reg == PH_ENTRY));
 
   c_error_skip :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       (state_reg == DR_DATA) && ds_rd_valid && ds_rd_err && (phase_reg == PH_SKIP));
 
   c_error_pending :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       (state_reg == DR_DATA) && ds_rd_valid && ds_rd_err && for_next_reg);
 
   c_retry :
-  cover property (@(posedge clk) disable iff (!rst_n) state_reg == DR_RETRY);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) state_reg == DR_RETRY);
 
   // Pictures given up, and their entry points drained
   c_given_up :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(cur_fail_reg));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(rst_n) && $rose(cur_fail_reg));
 
   c_pending_given_up :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(nxt_fail_reg));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(rst_n) && $rose(nxt_fail_reg));
 
   c_drain :
-  cover property (@(posedge clk) disable iff (!rst_n) drain_reg);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) drain_reg);
 
   // Restart after a picture with no pending one
   c_restart :
-  cover property (@(posedge clk) disable iff (!rst_n) restart_reg && (state_reg == DR_DATA));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) restart_reg && (state_reg == DR_DATA));
 
   // Entry-point queue full, and the next head read ahead of many entry points
   c_entry_full :
-  cover property (@(posedge clk) disable iff (!rst_n) (phase_reg == PH_ENTRY) && !ep_s_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) (phase_reg == PH_ENTRY) && !ep_s_ready);
 
   c_peek :
-  cover property (@(posedge clk) disable iff (!rst_n) peek_reg && (state_reg == DR_DATA));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) peek_reg && (state_reg == DR_DATA));
 
   c_peek_pending :
-  cover property (@(posedge clk) disable iff (!rst_n) peek_reg && for_next_reg && (state_reg == DR_DATA));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) peek_reg && for_next_reg && (state_reg == DR_DATA));
 
   c_rewind :
-  cover property (@(posedge clk) disable iff (!rst_n) skip_head_reg && (state_reg == DR_FLUSH));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) skip_head_reg && (state_reg == DR_FLUSH));
 
   c_skip_head :
-  cover property (@(posedge clk) disable iff (!rst_n) skip_head_reg && (phase_reg == PH_HEAD));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) skip_head_reg && (phase_reg == PH_HEAD));
 
 endmodule
 

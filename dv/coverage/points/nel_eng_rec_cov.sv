@@ -43,42 +43,42 @@ module nel_eng_rec_cov (
 
   // Transform-skipped blocks in 8x8, 16x16 and 32x32 transform units
   c_ts_tu8_luma :
-  cover property (@(posedge clk) disable iff (!rst_n) coef && ts && !chroma && tu_log2_reg == 2'd1);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) coef && ts && !chroma && tu_log2_reg == 2'd1);
 
   c_ts_tu16_luma :
-  cover property (@(posedge clk) disable iff (!rst_n) coef && ts && !chroma && tu_log2_reg == 2'd2);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) coef && ts && !chroma && tu_log2_reg == 2'd2);
 
   c_ts_tu32_luma :
-  cover property (@(posedge clk) disable iff (!rst_n) coef && ts && !chroma && tu_log2_reg == 2'd3);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) coef && ts && !chroma && tu_log2_reg == 2'd3);
 
   c_ts_tu16_chroma :
-  cover property (@(posedge clk) disable iff (!rst_n) coef && ts && chroma && tu_log2_reg == 2'd2);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) coef && ts && chroma && tu_log2_reg == 2'd2);
 
   c_ts_tu32_chroma :
-  cover property (@(posedge clk) disable iff (!rst_n) coef && ts && chroma && tu_log2_reg == 2'd3);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) coef && ts && chroma && tu_log2_reg == 2'd3);
 
   // Explicit RDPCM in both directions, in transform-skipped and bypassed blocks
   c_explicit_dir0_luma :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       coef && explicit_flag && !explicit_dir && !chroma);
 
   c_explicit_dir1_luma :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       coef && explicit_flag && explicit_dir && !chroma);
 
   c_explicit_dir0_chroma :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       coef && explicit_flag && !explicit_dir && chroma);
 
   c_explicit_dir1_chroma :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       coef && explicit_flag && explicit_dir && chroma);
 
   c_explicit_ts :
-  cover property (@(posedge clk) disable iff (!rst_n) coef && explicit_flag && ts);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) coef && explicit_flag && ts);
 
   c_explicit_bypass :
-  cover property (@(posedge clk) disable iff (!rst_n) coef && explicit_flag && bypass_reg);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) coef && explicit_flag && bypass_reg);
 
 endmodule
 

@@ -24,44 +24,44 @@ module nel_eng_seq_cov (
 
   // Pending picture queued behind the current one
   c_pending_picture :
-  cover property (@(posedge clk) disable iff (!rst_n) cur_valid && nxt_valid);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) cur_valid && nxt_valid);
 
   c_dispatch_refused :
-  cover property (@(posedge clk) disable iff (!rst_n) disp_valid && !disp_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) disp_valid && !disp_ready);
 
   // Segment errors, aborts and read errors
   c_segment_error :
-  cover property (@(posedge clk) disable iff (!rst_n) seg_err);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) seg_err);
 
   c_abort :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(abort));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(rst_n) && $rose(abort));
 
   c_read_error :
-  cover property (@(posedge clk) disable iff (!rst_n) read_err);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) read_err);
 
   c_feed_error :
-  cover property (@(posedge clk) disable iff (!rst_n) by_err);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) by_err);
 
   // Read stop, and one that waits for an owner past its first cycle
   c_read_stop :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(stop));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(rst_n) && $rose(stop));
 
   c_read_stop_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) stop ##1 stop);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) stop ##1 stop);
 
   c_picture_failed :
-  cover property (@(posedge clk) disable iff (!rst_n) pic_fail);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) pic_fail);
 
   // Resume after an abort
   c_abort_end :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(abort));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(rst_n) && $fell(abort));
 
   // A flush while a range is still on offer, which repeats the flush once it is taken
   c_flush_on_offer :
-  cover property (@(posedge clk) disable iff (!rst_n) bs_fl_req && bs_rq_valid && !bs_rq_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) bs_fl_req && bs_rq_valid && !bs_rq_ready);
 
   c_picture_error :
-  cover property (@(posedge clk) disable iff (!rst_n) eng_done_valid && eng_done_error != 8'd0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) eng_done_valid && eng_done_error != 8'd0);
 
 endmodule
 

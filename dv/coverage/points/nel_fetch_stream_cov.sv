@@ -20,25 +20,25 @@ module nel_fetch_stream_cov #(
 
   // Every burst slot outstanding
   c_all_outstanding :
-  cover property (@(posedge clk) disable iff (!rst_n) outstanding == CNT_WIDTH'(NUM_SLOTS));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) outstanding == CNT_WIDTH'(NUM_SLOTS));
 
   // Second range queued behind the first
   c_range_queued :
-  cover property (@(posedge clk) disable iff (!rst_n) rq_valid && rq_ready && head_valid);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rq_valid && rq_ready && head_valid);
 
   // Flush with bursts in flight, and its end
   c_flush_in_flight :
-  cover property (@(posedge clk) disable iff (!rst_n) fl_req && outstanding != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) fl_req && outstanding != '0);
 
   c_flush_done :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(fl_busy));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(rst_n) && $fell(fl_busy));
 
   // Error response with bursts in flight
   c_error_in_flight :
-  cover property (@(posedge clk) disable iff (!rst_n) r_valid && r_err && outstanding > CNT_WIDTH'(1));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) r_valid && r_err && outstanding > CNT_WIDTH'(1));
 
   c_requester_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rd_valid && !rd_ready);
 
 endmodule
 

@@ -20,26 +20,26 @@ module nel_nal_feed_cov #(
 
   // Remove an emulation-prevention byte in the first two bytes of a substream
   c_epb_substream_start :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       sub_open && step && byte_ep && raw - sub_start < 2);
 
   // Drop an emulation-prevention byte that ends its substream
   c_epb_substream_end :
-  cover property (@(posedge clk) disable iff (!rst_n) step && byte_ep && next_end);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) step && byte_ep && next_end);
 
   c_epb_removed :
-  cover property (@(posedge clk) disable iff (!rst_n) step && byte_ep);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) step && byte_ep);
 
   // Substream end that is not the segment end
   c_substream_last :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       by_valid && by_ready && by_sub_last && !by_seg_last);
 
   c_segment_last :
-  cover property (@(posedge clk) disable iff (!rst_n) by_valid && by_ready && by_seg_last);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) by_valid && by_ready && by_seg_last);
 
   c_flush_open :
-  cover property (@(posedge clk) disable iff (!rst_n) flush && sub_open);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) flush && sub_open);
 
 endmodule
 

@@ -15,23 +15,23 @@ module nel_out_source_cov (
 
   // Source held back, then a job that ends cleanly and with each error
   c_source_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) rs_valid && !rs_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rs_valid && !rs_ready);
 
   c_done_clean :
-  cover property (@(posedge clk) disable iff (!rst_n) done_valid && done_error == `NEL_ERR_NONE);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) done_valid && done_error == `NEL_ERR_NONE);
 
   c_done_write_error :
-  cover property (@(posedge clk) disable iff (!rst_n) done_valid && done_error == `NEL_ERR_AXI_WRITE);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) done_valid && done_error == `NEL_ERR_AXI_WRITE);
 
   c_done_overflow :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       done_valid && done_error == `NEL_ERR_REC_OVERFLOW);
 
   c_write_error_response :
-  cover property (@(posedge clk) disable iff (!rst_n) b_valid && b_err);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) b_valid && b_err);
 
   c_stall_flag :
-  cover property (@(posedge clk) disable iff (!rst_n) rs_stall);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rs_stall);
 
 endmodule
 

@@ -20,46 +20,46 @@ module nel_res_byp_cov (
 
   // Escape codes: Exp-Golomb suffix, long prefix, carried across cycles
   c_escape_code :
-  cover property (@(posedge clk) disable iff (!rst_n) level_valid && level_prefix > 6'd3);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) level_valid && level_prefix > 6'd3);
 
   c_escape_long_prefix :
-  cover property (@(posedge clk) disable iff (!rst_n) level_valid && level_prefix >= 6'd16);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) level_valid && level_prefix >= 6'd16);
 
   c_escape_across_cycles :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       s2_fire && group_kind == GROUP_REM && suffix && prefix > 6'd3);
 
   // Remaining-level code split across two bypass groups
   c_code_across_groups :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       s2_fire && group_kind == GROUP_REM && (suffix || prefix != 6'd0));
 
   // Rice parameter at its limit
   c_rice_four :
-  cover property (@(posedge clk) disable iff (!rst_n) s2_fire && group_kind == GROUP_REM && rice == 4'd4);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) s2_fire && group_kind == GROUP_REM && rice == 4'd4);
 
   // Rice parameter above the version 1 cap, and at its largest under persistent adaptation
   c_rice_above_four :
-  cover property (@(posedge clk) disable iff (!rst_n) s2_fire && group_kind == GROUP_REM && rice > 4'd4);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) s2_fire && group_kind == GROUP_REM && rice > 4'd4);
 
   c_rice_fourteen :
-  cover property (@(posedge clk) disable iff (!rst_n) s2_fire && group_kind == GROUP_REM && rice == 4'd14);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) s2_fire && group_kind == GROUP_REM && rice == 4'd14);
 
   // A code of two prefix ones above Rice parameter 4 whose raise waits on its upper suffix bits
   c_raise_upper_bits :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       s2_fire && group_kind == GROUP_REM && suffix && prefix == 6'd2 && rice > 4'd4);
 
   // Two remaining levels end in one cycle
   c_two_levels_end :
-  cover property (@(posedge clk) disable iff (!rst_n) level_valid && level2_valid);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) level_valid && level2_valid);
 
   c_group_done_partial :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       s2_fire && byp_done && byp_used != 3'd0 && byp_used < 3'd4);
 
   c_prefix_error :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(prefix_error));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(rst_n) && $rose(prefix_error));
 
 endmodule
 
@@ -94,27 +94,27 @@ module nel_res_stat_cov (
 
   // Sub-blocks that start above the version 1 cap and at the largest parameter
   c_start_above_four :
-  cover property (@(posedge clk) disable iff (!rst_n) subblock_load && start_rice > 4'd4);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) subblock_load && start_rice > 4'd4);
 
   c_start_fourteen :
-  cover property (@(posedge clk) disable iff (!rst_n) subblock_load && start_rice == 4'd14);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) subblock_load && start_rice == 4'd14);
 
   // Counter updates up and down, to 56 and back to 0
   c_stat_up :
-  cover property (@(posedge clk) disable iff (!rst_n) stat_wr_en && stat_wr_value > current);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) stat_wr_en && stat_wr_value > current);
 
   c_stat_down :
-  cover property (@(posedge clk) disable iff (!rst_n) stat_wr_en && stat_wr_value < current);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) stat_wr_en && stat_wr_value < current);
 
   c_stat_top :
-  cover property (@(posedge clk) disable iff (!rst_n) stat_wr_en && stat_wr_value == 6'd56);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) stat_wr_en && stat_wr_value == 6'd56);
 
   c_stat_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) stat_wr_en && stat_wr_value == 6'd0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) stat_wr_en && stat_wr_value == 6'd0);
 
   // The last write of a block lands in the cycle of the next handoff
   c_stat_at_handoff :
-  cover property (@(posedge clk) disable iff (!rst_n) stat_wr_en && block_load);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) stat_wr_en && block_load);
 
 endmodule
 

@@ -41,120 +41,120 @@ module nel_res_cov (
 
   // Chroma blocks of 4:4:4 and 4:2:2
   c_chroma_32x32 :
-  cover property (@(posedge clk) disable iff (!rst_n) tb_valid && tb_cidx != 2'd0 && tb_log2 == 3'd5);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) tb_valid && tb_cidx != 2'd0 && tb_log2 == 3'd5);
 
   c_lower_block :
-  cover property (@(posedge clk) disable iff (!rst_n) tb_valid && tb_lower && tb_cidx == 2'd2);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) tb_valid && tb_lower && tb_cidx == 2'd2);
 
   // Last bin of the chroma last position prefix at 32x32, on the second context
   c_chroma_32x32_last_prefix :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       s2_fire && phase_reg == P_LASTY && k_reg == 4'd8 && chroma && log2_reg == 3'd5);
 
   // Far sub-block of a chroma 32x32 block, and a chroma 8x8 block in a vertical scan
   c_chroma_32x32_far_subblock :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       close_we && chroma && log2_reg == 3'd5 && cur_x == 3'd7 && cur_y == 3'd7);
 
   c_chroma_8x8_vertical :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       close_we && chroma && log2_reg == 3'd3 && scan_reg == 2'd2);
 
   // Transform skip above 4x4
   wire ts_set = s2_fire && phase_reg == P_TS && s2_bin;
 
   c_ts_8x8_luma :
-  cover property (@(posedge clk) disable iff (!rst_n) ts_set && !chroma && log2_reg == 3'd3);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) ts_set && !chroma && log2_reg == 3'd3);
 
   c_ts_8x8_chroma :
-  cover property (@(posedge clk) disable iff (!rst_n) ts_set && chroma && log2_reg == 3'd3);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) ts_set && chroma && log2_reg == 3'd3);
 
   c_ts_16x16_luma :
-  cover property (@(posedge clk) disable iff (!rst_n) ts_set && !chroma && log2_reg == 3'd4);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) ts_set && !chroma && log2_reg == 3'd4);
 
   c_ts_16x16_chroma :
-  cover property (@(posedge clk) disable iff (!rst_n) ts_set && chroma && log2_reg == 3'd4);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) ts_set && chroma && log2_reg == 3'd4);
 
   c_ts_32x32_luma :
-  cover property (@(posedge clk) disable iff (!rst_n) ts_set && !chroma && log2_reg == 3'd5);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) ts_set && !chroma && log2_reg == 3'd5);
 
   c_ts_32x32_chroma :
-  cover property (@(posedge clk) disable iff (!rst_n) ts_set && chroma && log2_reg == 3'd5);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) ts_set && chroma && log2_reg == 3'd5);
 
   // sig_coeff_flag with the transform-skip context on and off
   wire sig_bin = s2_fire && phase_reg == P_SIG;
 
   c_sig_ts_context_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n) sig_bin && sig_ts_reg && ts_flag_reg);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) sig_bin && sig_ts_reg && ts_flag_reg);
 
   c_sig_ts_context_bypassed :
-  cover property (@(posedge clk) disable iff (!rst_n) sig_bin && sig_ts_reg && bypass_reg);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) sig_bin && sig_ts_reg && bypass_reg);
 
   c_sig_ts_context_off :
-  cover property (@(posedge clk) disable iff (!rst_n) sig_bin && !ts_ctx_reg && ts_flag_reg);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) sig_bin && !ts_ctx_reg && ts_flag_reg);
 
   // explicit_rdpcm_flag 0 and 1 with both directions, in skipped and bypassed blocks
   wire rdpcm_bin = s2_fire && phase_reg == P_RDPCM;
   wire rdir_bin = s2_fire && phase_reg == P_RDIR;
 
   c_rdpcm_off_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n) rdpcm_bin && !s2_bin && ts_flag_reg);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rdpcm_bin && !s2_bin && ts_flag_reg);
 
   c_rdpcm_off_bypassed :
-  cover property (@(posedge clk) disable iff (!rst_n) rdpcm_bin && !s2_bin && bypass_reg);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rdpcm_bin && !s2_bin && bypass_reg);
 
   c_rdpcm_dir0_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n) rdir_bin && !s2_bin && ts_flag_reg);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rdir_bin && !s2_bin && ts_flag_reg);
 
   c_rdpcm_dir1_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n) rdir_bin && s2_bin && ts_flag_reg);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rdir_bin && s2_bin && ts_flag_reg);
 
   c_rdpcm_dir0_bypassed :
-  cover property (@(posedge clk) disable iff (!rst_n) rdir_bin && !s2_bin && bypass_reg);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rdir_bin && !s2_bin && bypass_reg);
 
   c_rdpcm_dir1_bypassed :
-  cover property (@(posedge clk) disable iff (!rst_n) rdir_bin && s2_bin && bypass_reg);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) rdir_bin && s2_bin && bypass_reg);
 
   // Handoff held in P_START, then each way out of it
   wire start_leave = s2_fire && phase_reg == P_START;
 
   c_start_to_ts :
-  cover property (@(posedge clk) disable iff (!rst_n) start_leave ##1 phase_reg == P_TS);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) start_leave ##1 phase_reg == P_TS);
 
   c_start_to_rdpcm :
-  cover property (@(posedge clk) disable iff (!rst_n) start_leave ##1 phase_reg == P_RDPCM);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) start_leave ##1 phase_reg == P_RDPCM);
 
   c_start_to_lastx :
-  cover property (@(posedge clk) disable iff (!rst_n) start_leave ##1 phase_reg == P_LASTX);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) start_leave ##1 phase_reg == P_LASTX);
 
   c_start_to_lastx_explicit :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       start_leave && explicit_reg && !bypass_reg ##1 phase_reg == P_LASTX);
 
   c_start_to_lastx_bypassed :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       start_leave && bypass_reg && !explicit_reg ##1 phase_reg == P_LASTX);
 
   // Sub-blocks whose signs the RDPCM rules keep, and the cases that still hide one
   wire wide_close = close_we && sdh_reg && span_wide;
 
   c_no_hide_implicit :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       wide_close && implicit_reg && ts_flag_reg && !hidden);
 
   c_no_hide_explicit :
-  cover property (@(posedge clk) disable iff (!rst_n) wide_close && rdpcm_reg && !hidden);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) wide_close && rdpcm_reg && !hidden);
 
   c_hide_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       wide_close && ts_flag_reg && !implicit_reg && !explicit_reg && hidden);
 
   c_hide_explicit_off :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       wide_close && ts_flag_reg && explicit_reg && !rdpcm_reg && hidden);
 
   c_hide_implicit_unskipped :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       wide_close && implicit_reg && !ts_flag_reg && hidden);
 
 endmodule

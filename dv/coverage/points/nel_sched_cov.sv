@@ -18,25 +18,25 @@ module nel_sched_cov #(
 
   // Header failure completes without dispatch
   c_header_error :
-  cover property (@(posedge clk) disable iff (!rst_n) hdr_done_valid && hdr_done_error != 8'd0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) hdr_done_valid && hdr_done_error != 8'd0);
 
   // Header completion while no engine can take a picture
   c_engines_full :
-  cover property (@(posedge clk) disable iff (!rst_n) hdr_done_valid && disp_ready == '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) hdr_done_valid && disp_ready == '0);
 
   // Two engines report in one cycle
   c_engines_together :
-  cover property (@(posedge clk) disable iff (!rst_n) !$onehot0(eng_done_valid));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) !$onehot0(eng_done_valid));
 
   // Engine and writer reports meet
   c_engine_and_writer :
-  cover property (@(posedge clk) disable iff (!rst_n) eng_done_valid != '0 && out_done_valid != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) eng_done_valid != '0 && out_done_valid != '0);
 
   c_job_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) cmd_valid && !cmd_ready);
 
   c_completion :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) cpl_valid);
 
 endmodule
 
