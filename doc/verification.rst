@@ -197,6 +197,22 @@ clock and drive each cycle in steps of a tenth of the period
 (``DRIVE_STEP``). The other unit testbenches run at 2 ns. Every watchdog and
 time limit of the testbenches counts cycles.
 
+Every assertion and cover point of the checkers is disabled on the sampled
+``rst_n`` (``disable iff (!$sampled(rst_n))``), and one that reads the
+previous edge through ``$past``, ``$stable``, ``$rose`` or ``$fell`` also
+requires ``$past(rst_n)``. The testbenches release ``rst_n`` at a clock
+edge, and ``disable iff`` reads current values, so without the first rule
+the releasing edge starts attempts on values sampled in reset in the
+simulator (Verilator disables on the sampled value). Without the second,
+the first edge after a reset of one cycle compares a value that reset
+cleared with the one from before it. ``reset_lengths`` and
+``reset_lengths_large`` reset the block for 1 to 12 cycles in mid-traffic
+and when idle, and the unit tests of ``nel_hdr`` (set ``slots_reset``),
+``nel_fetch``, ``nel_out``, ``nel_bin`` and ``nel_nal`` include resets of
+one cycle. Before the two rules, those tests fired ``a_sps_held``,
+``a_pps_held``, ``a_sps_slot`` and ``a_pps_slot`` in both simulators and
+six handshake assertions in the simulator alone.
+
 ``a_no_late_candidate`` of the residual checker asserts that the candidates
 of ``nel_res`` do not depend on the late inputs (``s2_bin``,
 ``s2_byp_bits`` and ``s2_byp_n``). The candidates may change only in a time
@@ -392,6 +408,23 @@ and its ``trace_headers`` output matches the model's headers. The edited
 streams are illegal, or change the active SPS at a picture that is not an
 IRAP picture, so only the model checks them. ``dv/tb/README.rst`` lists
 the cases.
+
+The ``later_pps`` set of ``make test_hdr`` and the top-level tests
+``slice_pps`` and ``slice_pps_large`` give a later slice segment of a
+picture another ``slice_pic_parameter_set_id``: a slot never written, a
+PPS of the same content sent earlier in the access unit or in an earlier
+job, and ids above 63, on the second, a middle and the last of two to five
+segments, with independent and dependent segments after it and other
+errors before it. The scripts stop unless the model marks the segment bad
+with an all-ones address and no CTU. The test of the header path failed on
+the RTL before the address change, at the address, and before the check of
+ids above 63, at a picture on PPS 63 whose second segment names 64. The
+top-level tests failed on the RTL before the address change, with address
+and CTU 0. ``slots_reset`` resets the header path for one cycle once SPS 3
+and PPS 9 have joined SPS 0 and PPS 5, then plays the first six jobs of
+``slots`` again. ``slots_order`` (``make test_hdr_known``) names a failed
+PPS whose SPS slot is empty, and fails because the model gives
+``HDR_NO_SPS`` where the design gives ``HDR_PARAM``.
 
 4:2:2 and 4:4:4 tests
 =====================
