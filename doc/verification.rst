@@ -211,8 +211,8 @@ and when idle, and the unit tests of ``nel_hdr`` (set ``slots_reset``),
 ``nel_fetch``, ``nel_out``, ``nel_bin`` and ``nel_nal`` include resets of
 one cycle. Before the two rules, those tests fired ``a_sps_held``,
 ``a_pps_held``, ``a_sps_slot`` and ``a_pps_slot`` in both simulators, and
-nine handshake and hold assertions of the byte feed, fetch, FIFO, record
-writer and engine in the simulator alone.
+nine handshake and hold assertions of other units in the simulator
+alone.
 
 ``a_no_late_candidate`` of the residual checker asserts that the candidates
 of ``nel_res`` do not depend on the late inputs (``s2_bin``,
