@@ -1422,10 +1422,10 @@ Results
 -------
 
 The last run of ``make coverage`` was part of a ``make ci`` run at revision
-``44c68cf`` (the RTL of ``9f0fd08``) in a fresh clone with an empty
-``HOME`` on eight cores, and took 1,411 s. Its longest groups were
-``test_eng_model`` (1,359 s), ``test_top`` (1,224 s) and
-``test_res_abort_closes`` (1,026 s). Every test passed in Verilator, every
+``2f8510c`` (the RTL of ``0a2b7ec``) in a fresh clone with an empty
+``HOME`` on eight cores, and took 1,106 s. Its longest groups were
+``test_top`` (1,064 s), ``test_eng_model`` (1,020 s) and
+``test_res_abort_closes`` (798 s). Every test passed in Verilator, every
 cover point of the test plan was hit, and both figures are above the 90%
 goal.
 
@@ -1436,8 +1436,8 @@ goal.
      - lines
      - branches
    * - ``rtl/``
-     - 98.62% (6157/6243)
-     - 94.58% (3070/3246)
+     - 98.70% (6163/6244)
+     - 94.67% (3075/3248)
 
 464 of the 464 cover points were hit, including the stream cover points of
 the random top-level tests. In the header path the missed branches are
@@ -1734,12 +1734,13 @@ the longest groups start first.
 Run time
 --------
 
-The last ``make ci``, on ``44c68cf`` in a fresh clone with an empty
-``HOME`` on eight cores, passed in 2,568 s: lint and elab in 27 s, the
-tests in about 1,000 s, the mutants in 536 s with the proofs beside them
-(191 s), and the coverage in 1,411 s. The coverage step waits on its
-``test_eng_model`` and ``test_top`` groups. A run of the revision before
-used 498 minutes of processor time, so ``make ci`` cannot finish within the
+The last ``make ci``, on ``2f8510c`` in a fresh clone with an empty
+``HOME`` on eight cores, passed in 2,292 s: lint and elab in 23 s, the
+tests in about 560 s, the mutants in 575 s with the proofs beside them
+(241 s), and the coverage in 1,106 s. The two tests of
+``dv/known_failures.txt`` failed as listed there. The coverage step waits
+on its ``test_top`` and ``test_eng_model`` groups. A run of an earlier
+revision used 498 minutes of processor time, so ``make ci`` cannot finish within the
 half hour aimed at on eight cores, however it is arranged. The residual
 tests run as parts of their own (``test_res_gen``, ``test_res_ts`` and the
 others of ``dv/unit/res/unit.mk``), each a coverage group, so that no group
