@@ -485,6 +485,21 @@ module tb_nal;
     end
   endtask
 
+  // Start a header-mode job whose bytes stop after a drawn number of beats
+  task automatic start_abandoned_job(input int after_min, input int after_max);
+    gen_au(8, 80, 1'b1);
+    gap_percent = 0;
+    job_abandon = 1'b1;
+    abandon_after = $urandom_range(after_min, after_max);
+    err_beat = -1;
+    @(negedge clk);
+    start <= 1'b1;
+    start_addr <= au_base;
+    @(negedge clk);
+    start <= 1'b0;
+    drive_au();
+  endtask
+
   // Window rate on a long unit and skip rate on another
   task automatic run_rate_job();
     int cycles;
@@ -963,17 +978,7 @@ module tb_nal;
 
     $display("tb_nal: header mode, abandoned access unit then a fresh one");
     for (int j = 0; j < 6; j++) begin
-      gen_au(8, 80, 1'b1);
-      gap_percent = 0;
-      job_abandon = 1'b1;
-      abandon_after = $urandom_range(1, 8);
-      err_beat = -1;
-      @(negedge clk);
-      start <= 1'b1;
-      start_addr <= au_base;
-      @(negedge clk);
-      start <= 1'b0;
-      drive_au();
+      start_abandoned_job(1, 8);
       repeat ($urandom_range(0, 20)) @(negedge clk);
       job_abandon = 1'b0;
       gap_percent = 20;
@@ -982,17 +987,7 @@ module tb_nal;
 
     $display("tb_nal: header mode, reset of one or two cycles in mid access unit, then a fresh one");
     for (int j = 0; j < 6; j++) begin
-      gen_au(8, 80, 1'b1);
-      gap_percent = 0;
-      job_abandon = 1'b1;
-      abandon_after = $urandom_range(7, 12);
-      err_beat = -1;
-      @(negedge clk);
-      start <= 1'b1;
-      start_addr <= au_base;
-      @(negedge clk);
-      start <= 1'b0;
-      drive_au();
+      start_abandoned_job(7, 12);
 
       // Reset while the first unit waits to be taken
       wait_count = 0;
