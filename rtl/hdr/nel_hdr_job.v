@@ -496,6 +496,9 @@ module nel_hdr_job #(
           if (!seg_bad_reg && ({1'b0, data_addr_reg} >= {1'b0, nal_end_reg} || entry_end >= {1'b0, nal_end_reg})) begin
             seg_bad_next = 1'b1;
             seg_err_next = `NEL_ERR_HDR_SLICE;
+            if (!sl_word0[38]) begin
+              indep_bad_next = 1'b1;
+            end
           end else if (seg_bad_reg) begin
             seg_err_next = `NEL_ERR_HDR_SLICE;
           end
