@@ -46,7 +46,7 @@ coverage_off -file "*rtl/eng/nel_ctx.v" -lines 111
 // The state register only holds its named states: `default: state_next = E_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_entry.v" -lines 139
 // The state register only holds its named states: `default: state_next = J_IDLE;`
-coverage_off -file "*rtl/hdr/nel_hdr_job.v" -lines 548
+coverage_off -file "*rtl/hdr/nel_hdr_job.v" -lines 551
 // The state register only holds its named states: `default: state_next = S_IDLE;`
 coverage_off -file "*rtl/hdr/nel_hdr_lt.v" -lines 248
 // The state register only holds its named states: `default: state_next = S_IDLE;`
