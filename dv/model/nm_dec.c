@@ -12,7 +12,6 @@ typedef struct {
     uint32_t *raw_pos;
     size_t rbsp_len;
     int have_addr;
-    int end_bad;
 } seg_t;
 
 static void put(uint64_t *w, int lsb, int width, int64_t v)
@@ -573,7 +572,7 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
             memset(g, 0, sizeof *g);
             for (k = nseg - 1; k >= 0; k--)
                 if (!segs[k].sh.dependent) {
-                    prev = segs[k].err && !segs[k].end_bad ? NULL : &segs[k].sh;
+                    prev = segs[k].err ? NULL : &segs[k].sh;
                     break;
                 }
             s2 = cur_sps;
@@ -598,10 +597,8 @@ int dec_job(dec_t *d, const uint8_t *buf, size_t n, uint64_t addr, job_t *job)
                 uint64_t last_raw = data_raw;
                 for (k = 0; k < (int)g->sh.num_entry; k++)
                     last_raw += (uint64_t)g->sh.entry_minus1[k] + 1;
-                if (data_raw >= g->nal_len || last_raw >= g->nal_len) {
+                if (data_raw >= g->nal_len || last_raw >= g->nal_len)
                     g->err = ERR_HDR_SLICE;
-                    g->end_bad = 1;
-                }
             }
             if (e && e != ERR_HDR_SLICE) {
                 if (!hdr_err)
