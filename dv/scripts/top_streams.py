@@ -1251,6 +1251,224 @@ def make_slice_pps(args):
     manifest.write(args.manifest)
 
 
+# Pictures of 80x48 or 80x64 luma samples in 16x16 CTBs under SPS 0 and PPS 0 with dependent
+# segments enabled, one stream per layout of tile-scan addresses (d after a dependent segment).
+# The wavefront layouts start every independent segment that carries entry points at a row start.
+SLICE_DEPENDENT_OPTIONS = "--seed 71 --ctb 16 --max-tb 4 --dep-slices --frames 3"
+SLICE_DEPENDENT_LAYOUTS = {
+    "s2": ("80x48", "", "0,8d"),
+    "s3": ("80x48", "", "0,3,11d"),
+    "s3_first": ("80x48", "", "0,5d,11"),
+    "s4": ("80x48", "", "0,4,8,12d"),
+    "s4_first": ("80x48", "", "0,4d,8d,12"),
+    "s5": ("80x48", "", "0,3,6,9,12d"),
+    "s5_middle": ("80x48", "", "0,3,6d,9,12d"),
+    "s5_two": ("80x48", "", "0,3,6d,9d,12"),
+    "w2": ("80x48", "--wpp", "0,12d"),
+    "w3": ("80x48", "--wpp", "0,5,12d"),
+    "w4": ("80x64", "--wpp", "0,5,10,17d"),
+    "w5": ("80x64", "--wpp", "0,3d,5,12d,15"),
+}
+
+# Case name, layout, damage of one independent segment, its index, and the dependent segments
+# that must be marked bad after it. The first case is the picture that found the fault.
+SLICE_DEPENDENT_CASES = (
+    ("empty_second_of_three", "s3", "empty", 1, (2,)),
+    ("empty_first_of_two", "s2", "empty", 0, (1,)),
+    ("empty_first_of_three", "s3_first", "empty", 0, (1,)),
+    ("empty_last_of_three", "s3_first", "empty", 2, ()),
+    ("empty_third_of_four", "s4", "empty", 2, (3,)),
+    ("empty_first_of_four", "s4_first", "empty", 0, (1, 2)),
+    ("empty_fourth_of_five", "s5", "empty", 3, (4,)),
+    ("empty_second_of_five", "s5_middle", "empty", 1, (2,)),
+    ("empty_second_of_five_two_dependent", "s5_two", "empty", 1, (2, 3)),
+    ("wpp_past_first_of_two", "w2", "past", 0, (1,)),
+    ("wpp_past_second_of_three", "w3", "past", 1, (2,)),
+    ("wpp_past_third_of_four", "w4", "past", 2, (3,)),
+    ("wpp_past_third_of_five", "w5", "past", 2, (3,)),
+    ("wpp_at_end_second_of_three", "w3", "at_end", 1, (2,)),
+    ("after_illegal_qp", "s3", "qp", 1, (2,)),
+    ("after_entry_sum_2_32", "w3", "sum_2_32", 1, (2,)),
+    ("after_entry_count", "w3", "entry_count", 1, (2,)),
+    ("after_other_pps", "s3", "pps", 1, (2,)),
+    ("after_good_independent", "s3", None, 1, ()),
+    ("wpp_after_good_independent", "w3", None, 1, ()),
+)
+SLICE_DEPENDENT_ISSUE_WORDS = (0x8000000000300304, 0x8000004000B00304)
+
+
+def raw_positions(payload):
+    """Raw byte index of each RBSP byte of a NAL unit payload."""
+    positions = []
+    zeros = 0
+    for index, byte in enumerate(payload):
+        if zeros >= 2 and byte == 3:
+            zeros = 0
+            continue
+        positions.append(index)
+        zeros = zeros + 1 if byte == 0 else 0
+    return positions
+
+
+def make_slice_dependent(args):
+    streams = {}
+    for name, (size, options, segments) in SLICE_DEPENDENT_LAYOUTS.items():
+        width, height = size.split("x")
+        streams[name] = EncodedStream(args, "slice_dependent_" + name,
+                                      "%s --width %s --height %s %s --segments %s"
+                                      % (SLICE_DEPENDENT_OPTIONS, width, height, options, segments))
+
+    def layout(name):
+        return [(int(entry.rstrip("d")), entry.endswith("d"))
+                for entry in SLICE_DEPENDENT_LAYOUTS[name][2].split(",")]
+
+    def sets(stream):
+        return b"".join(stream.unit(stream.index_of(kind)) for kind in (32, 33, 34))
+
+    def entry_bits(values, count=None):
+        bits = "" if count is None else ue_bits(count)
+        return bits + ue_bits(31) + "".join(format(value, "032b") for value in values)
+
+    def damaged(stream, index, kind):
+        """One slice segment NAL unit with its damage."""
+        nal = stream.nals[index]
+        elements = stream.traces[index]
+        count = stream.value(index, "num_entry_point_offsets") or 0
+        offsets = [stream.value(index, "entry_point_offset_minus1[%d]" % k) for k in range(count)]
+        entries = ("offset_len_minus1", "entry_point_offset_minus1[%d]" % (count - 1))
+        # Cut the NAL unit right after the byte alignment of its header
+        if kind == "empty":
+            align = [p for p, name, _ in elements if name == "alignment_bit_equal_to_one"][0]
+            rbsp = unescape(stream.data[nal["payload"]:nal["end"]])
+            return stream.data[nal["zero"]:nal["payload"]] + escape(rbsp[:(align + 8) // 8])
+        # Move the last substream past the NAL end, to 2^32 in all, or give a substream too many
+        if kind == "past":
+            return stream.unit(index, [entries + (entry_bits(offsets[:-1] + [0x7FFFFFFF]),)])
+        if kind == "sum_2_32":
+            last = (1 << 32) - sum(value + 1 for value in offsets[:-1]) - 1
+            return stream.unit(index, [entries + (entry_bits(offsets[:-1] + [last]),)])
+        if kind == "entry_count":
+            rows = stream.value(stream.index_of(33), "pic_height_in_luma_samples") // 16
+            return stream.unit(index, [("num_entry_point_offsets", entries[1],
+                                        entry_bits(offsets + [0] * (rows - count), rows))])
+        if kind == "at_end":
+            # Widen the offsets to 32 bits first, so the header keeps its length when the last
+            # offset is set to reach the NAL end exactly
+            unit = stream.unit(index, [entries + (entry_bits(offsets),)])
+            found = nal_units(unit)[0]
+            payload = unit[found["payload"]:found["end"]]
+            probe = os.path.join(args.out, "probe.bin")
+            with open(probe, "wb") as handle:
+                handle.write(sets(stream) + unit)
+            align = [p for p, name, _ in header_trace(args.model, probe)[-1]
+                     if name == "alignment_bit_equal_to_one"][0]
+            data = raw_positions(payload)[(align + 8) // 8]
+            last = len(payload) - data - sum(value + 1 for value in offsets[:-1]) - 1
+            return stream.unit(index, [entries + (entry_bits(offsets[:-1] + [last]),)])
+        # Push SliceQpY past 51, or name a PPS other than the first segment's
+        if kind == "qp":
+            delta = stream.value(index, "slice_qp_delta")
+            return stream.unit(index, [("slice_qp_delta", "slice_qp_delta", se_bits(delta + 70))])
+        if kind == "pps":
+            return stream.unit(index, [("slice_pic_parameter_set_id",
+                                        "slice_pic_parameter_set_id", ue_bits(5))])
+        return stream.unit(index)
+
+    def picture(stream, number, segment, kind):
+        return b"".join(damaged(stream, index, kind) if position == segment else stream.unit(index)
+                        for position, index in enumerate(stream.pictures[number]))
+
+    # Give the picture that found the fault the parameter sets of the good job before it, and every
+    # other case its own; a good picture of the same stream follows each case
+    first = streams[SLICE_DEPENDENT_CASES[0][1]]
+    sequence = [sets(first) + picture(first, 0, None, None)]
+    names = ["slice_dependent_good_s3_0"]
+    wanted = [ERRORS_OK]
+    for number, (name, key, kind, segment, _) in enumerate(SLICE_DEPENDENT_CASES):
+        stream = streams[key]
+        head = b"" if number == 0 else sets(stream)
+        follower = 1 + number % (len(stream.pictures) - 1)
+        sequence += [head + picture(stream, 0, segment, kind),
+                     sets(stream) + picture(stream, follower, None, None)]
+        names += ["slice_dependent_" + name, "slice_dependent_good_%s_%d" % (key, follower)]
+        wanted += [{HDR_SLICE} if kind else ERRORS_OK, ERRORS_OK]
+    manifest = Manifest(args.model)
+    path = os.path.join(args.out, "slice_dependent.bin")
+    jobs = manifest.add(path, sequence, names, wanted, explicit=True)
+    records = model_records(path + ".records")
+
+    # Check that each damage is what its case claims, from the model's header trace of the picture
+    for number, (name, key, kind, segment, dependents) in enumerate(SLICE_DEPENDENT_CASES):
+        unit = sets(streams[key]) + picture(streams[key], 0, segment, kind)
+        probe = os.path.join(args.out, "probe.bin")
+        with open(probe, "wb") as handle:
+            handle.write(unit)
+        traces = header_trace(args.model, probe)
+        found = [(nal, elements) for nal, elements in zip(nal_units(unit), traces)
+                 if nal["type"] in VCL_TYPES]
+        nal, elements = found[segment]
+        values = dict((element, value) for _, element, value in elements)
+        payload = unit[nal["payload"]:nal["end"]]
+        align = [p for p, element, _ in elements if element == "alignment_bit_equal_to_one"]
+        data = raw_positions(payload) + [len(payload)]
+        data = data[(align[0] + 8) // 8] if align else None
+        count = values.get("num_entry_point_offsets", 0)
+        total = sum(values.get("entry_point_offset_minus1[%d]" % k, 0) + 1 for k in range(count))
+        rows = streams[key].value(streams[key].index_of(33), "pic_height_in_luma_samples") // 16
+        claims = {
+            "empty": data == len(payload),
+            "past": (values.get("offset_len_minus1") == 31
+                     and values.get("entry_point_offset_minus1[%d]" % (count - 1)) == 0x7FFFFFFF
+                     and data < len(payload) < data + total < 1 << 32),
+            "at_end": data is not None and data < len(payload) == data + total,
+            "sum_2_32": total == 1 << 32,
+            "entry_count": count >= rows,
+            "qp": 26 + streams[key].value(streams[key].index_of(34), "init_qp_minus26")
+                  + values.get("slice_qp_delta", 0) > 51,
+            "pps": values.get("slice_pic_parameter_set_id") == 5,
+            None: data is not None and data + total < len(payload),
+        }
+        if not claims[kind]:
+            raise SystemExit("top_streams: slice_dependent_%s: segment %d is not %s"
+                             % (name, segment, kind))
+
+        # Require the damaged segment and each dependent segment after it to be bad with
+        # HDR_SLICE, with no CTU of theirs, and every other segment to decode
+        job = jobs[1 + 2 * number]
+        header, ctu = records[1 + 2 * number]
+        segments = [r for r in header if r[0] & 0xFF == 0x04]
+        ends = dict(((r[0] >> 20) & 0x3FF, (r[0] >> 30) & 0xFF) for r in ctu if r[0] & 0xFF == 0x17)
+        decoded = set((r[0] >> 38) & 0x3FF for r in ctu if r[0] & 0xFF == 0x10)
+        places = layout(key)
+        bad = ((segment,) if kind else ()) + dependents
+        problems = []
+        if len(segments) != len(places) or len(ends) != len(places):
+            problems.append("%d slice segment and %d slice end records" % (len(segments), len(ends)))
+        for index, (address, dependent) in enumerate(places[:len(segments)]):
+            word = segments[index][0]
+            if index in bad:
+                wanted_address = 0x3FFFF if kind == "pps" and index == segment else address
+                if (not (word >> 63) & 1 or (word >> 8) & 0xFFF != 3
+                        or (segments[index][1] >> 40) & 0xFF != HDR_SLICE
+                        or (word >> 20) & 0x3FFFF != wanted_address
+                        or (word >> 38) & 1 != (dependent and index != segment)
+                        or ends.get(index) != HDR_SLICE or index in decoded):
+                    problems.append("segment %d record %016x, slice end %s"
+                                    % (index, word, ends.get(index)))
+            elif (word >> 63) & 1 or ends.get(index) != 0:
+                problems.append("segment %d not decoded, slice end %s" % (index, ends.get(index)))
+        if kind and job["err_ctu"] != (0xFFFFFFFF if kind == "pps" else places[segment][0]):
+            problems.append("completion %02x CTU %x" % (job["error"], job["err_ctu"]))
+        if number == 0 and tuple(segments[k][0] for k in (1, 2)) != SLICE_DEPENDENT_ISSUE_WORDS:
+            problems.append("records %016x %016x" % (segments[1][0], segments[2][0]))
+        if problems:
+            raise SystemExit("top_streams: slice_dependent_%s: %s" % (name, ", ".join(problems)))
+        log("slice_dependent_%s: %s segment %d, bad %s, completion %02x CTU %x"
+            % (name, kind or "good", segment, " ".join(str(k) for k in bad) or "none",
+               job["error"], job["err_ctu"]))
+    manifest.write(args.manifest)
+
+
 def make_startup(args):
     manifest = Manifest(args.model)
     for source, config, qp in STARTUP:
@@ -2525,7 +2743,7 @@ def main():
                                         "entry_damaged_large", "entry_early_small",
                                         "entry_early_large", "entry_full_large",
                                         "header_errors", "ps_slots", "slice_checks", "slice_pps",
-                                        "slice_pps_dependent_gap",
+                                        "slice_pps_dependent_gap", "slice_dependent",
                                         "overflow", "startup", "short_units", "dispatch",
                                         "overrun_sweep", "natural_rext", "natural_rext_gop",
                                         "perf_rext", "large_rext", "aggregate_rext")
@@ -2584,6 +2802,8 @@ def main():
         make_slice_checks(args)
     elif args.set in ("slice_pps", "slice_pps_dependent_gap"):
         make_slice_pps(args)
+    elif args.set == "slice_dependent":
+        make_slice_dependent(args)
     elif args.set == "overflow":
         make_overflow(args)
     elif args.set == "startup":
