@@ -226,6 +226,14 @@ TOP_TESTS += slice_pps slice_pps_large
 TOP_TABLE += slice_pps_dependent_gap:small:slice_pps:slice_pps_dependent_gap:
 TOP_KNOWN += slice_pps_dependent_gap
 
+# Dependent segments after an independent segment whose slice data or last substream starts at or
+# past the NAL end, and after other bad and good independent segments, each followed by a good
+# job, on both builds
+TOP_TABLE += \
+  slice_dependent:small:damaged:slice_dependent: \
+  slice_dependent_large:large:damaged:slice_dependent:
+TOP_TESTS += slice_dependent slice_dependent_large
+
 # Record buffers cut inside the header section and the CTU section, then each job with a whole buffer
 TOP_TABLE += rec_overflow:small:overflow:overflow:
 TOP_TESTS += rec_overflow
@@ -475,7 +483,8 @@ cov_top: $(TOP_COV_DIR)/Vnel_tb $(foreach t,$(TOP_COV_TESTS),$(call top_manifest
 
 # The coverage build is the small one
 TOP_COV_TESTS := $(filter-out random_large ts_tools_large rice_tools_large align_tools_large short_units_large \
-                   dispatch_large busy_count_large ps_slots_large slice_pps_large reset_lengths_large,$(TOP_COV_TESTS))
+                   dispatch_large busy_count_large ps_slots_large slice_pps_large slice_dependent_large \
+                   reset_lengths_large,$(TOP_COV_TESTS))
 
 # Make the stream sets of test_top with the other shared test inputs, so that make -j test_prereqs
 # makes them side by side instead of test_top making them one after another
