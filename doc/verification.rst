@@ -427,6 +427,22 @@ and PPS 9 have joined SPS 0 and PPS 5, then plays the first six jobs of
 PPS whose SPS slot is empty, and fails because the model gives
 ``HDR_NO_SPS`` where the design gives ``HDR_PARAM``.
 
+The top-level tests ``slice_dependent`` and ``slice_dependent_large``
+place a dependent slice segment after an independent segment that is bad
+because of where its data lies: a segment whose NAL unit ends right after
+the byte alignment of its header, first, in the middle or late among two
+to five segments, and a wavefront segment whose last substream starts past
+the NAL end (last ``entry_point_offset_minus1`` 0x7FFFFFFF with
+``offset_len_minus1`` 31) or exactly at it. The interface specification
+marks the dependent segment bad with ``HDR_SLICE``, as it does after an
+independent segment with an illegal header value, entry points that sum
+to 2^32, too many entry points or another PPS, which the test gives as
+controls beside a good independent segment. The script stops unless the
+model's header trace shows each damage as named and the model marks the
+damaged segment and the dependent segments after it bad with their
+addresses and no CTU. The edited pictures are illegal, so only the model
+checks them, and ffmpeg decodes the unedited streams.
+
 4:2:2 and 4:4:4 tests
 =====================
 
