@@ -1260,3 +1260,86 @@ def later_pps(encode, out):
         (list(five[0]), set()),
     ]
     return [([au], [(0, bad, bad)]) for au, bad in jobs]
+
+
+# Intra IDR pictures of 80x48 luma samples in 16x16 CTBs from the model's encoder, in the slice segments that
+# --segments lists at their addresses, d marking a dependent one
+DEPENDENT = '--seed 71 --width 80 --height 48 --ctb 16 --dep-slices'
+
+
+# An independent slice segment marked bad after its header was checked, because its NAL unit ends at the header's
+# byte_alignment() or its last substream starts past the NAL end, then the same for an illegal header value and for
+# entry points that sum to 2^32. The dependent segments up to the next independent one are marked bad too. Each
+# access unit is followed by the same one unchanged.
+def dependent_checks(encode_model, out):
+    def empty(n):
+        if not n.rest:
+            raise SystemExit('craft: the segment to empty has no slice data')
+        n.rest = ''
+
+    def entries(n, offsets):
+        replace_entries(n, 'num_entry_point_offsets=e%d offset_len_minus1=e31' % len(offsets) +
+                        ''.join(" entry_point_offset_minus1=32'%d" % v for v in offsets))
+
+    def last_past(n):
+        offsets = [f[1] for f in n.f if f[0].startswith('entry_point_offset_minus1')]
+        if not offsets:
+            raise SystemExit('craft: the segment to change has no entry points')
+        entries(n, offsets[:-1] + [0x7FFFFFFF])
+
+    def wrap(n):
+        entries(n, [0x7FFFFFFF, 0x7FFFFFFF])
+
+    def illegal(n):
+        n.set('slice_qp_delta=s60')
+
+    plans = [
+        # No slice data, two to five segments
+        ('', '0,3,11d', 1, empty),
+        ('', '0,7d', 0, empty),
+        ('', '0,3d,11', 0, empty),
+        ('', '0,4,8d,12', 1, empty),
+        ('', '0,4,8,12d', 2, empty),
+        ('', '0,3,6,9d,12', 2, empty),
+        ('', '0,3,6d,9,12d', 3, empty),
+        ('', '0,3d,6d,9,12d', 0, empty),
+
+        # The last entry_point_offset_minus1 at 0x7FFFFFFF in 32 bits
+        ('--wpp', '0,3,11d', 1, last_past),
+        ('--wpp', '0,8d,12', 0, last_past),
+        ('--wpp', '0,2,8d,10,13d', 1, last_past),
+
+        # An illegal slice_qp_delta and entry points that sum to 2^32, marked bad by the header checks
+        ('', '0,3,11d', 1, illegal),
+        ('--wpp', '0,3,11d', 1, wrap),
+    ]
+    streams = {}
+    cases = []
+    for options, layout, damaged, change in plans:
+        key = (options, layout)
+        if key not in streams:
+            name = 'dependent_%s%s' % ('wpp_' if options else '', layout.replace(',', '_'))
+            streams[key] = encode_model(out, name, ' '.join([DEPENDENT, options, '--segments', layout]))[:1]
+        segments = layout.split(',')
+
+        # Stop unless the encoder wrote the segments at the listed addresses
+        coded = []
+        for nal, unit, _ in streams[key][0]:
+            if nal_type(nal) < 32:
+                values = {f[0]: f[1] for f in unit}
+                coded.append('%d%s' % (values.get('slice_segment_address', 0),
+                                       'd' if values.get('dependent_slice_segment_flag') else ''))
+        if coded != segments:
+            raise SystemExit('craft: the model encoded the slice segments %s, not %s' % (','.join(coded), layout))
+
+        # The damaged segment and the dependent ones after it
+        bad = {damaged}
+        while max(bad) + 1 < len(segments) and segments[max(bad) + 1].endswith('d'):
+            bad.add(max(bad) + 1)
+        fields = {k: (int(segments[k].rstrip('d')), int(segments[k].endswith('d'))) for k in bad}
+        aus = edit(streams[key], ('slice', lambda n, a, k, damaged=damaged, change=change:
+                                  change(n) if k == damaged else None))
+        if not cases:
+            cases.append((streams[key], [(0, set())]))
+        cases.append((aus + streams[key], [(0, bad, set(), fields), (0, set())]))
+    return cases

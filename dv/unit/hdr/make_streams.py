@@ -35,13 +35,25 @@ def model(*args):
     return [dict(zip(line.split()[0::2], line.split()[1::2])) for line in result.stdout.splitlines()]
 
 
-# Encode with libx265 once, then split into access units with the trace of every NAL unit
+# Encode with libx265 once
 def encode(out, name, source, frames, params, extra=''):
     path = os.path.join(out, name + '.hevc')
     if not os.path.exists(path):
         subprocess.run(['ffmpeg', '-hide_banner', '-y', '-f', 'lavfi', '-i', source, '-frames:v', str(frames)] +
                        extra.split() + ['-c:v', 'libx265', '-preset', 'ultrafast', '-x265-params', 'log-level=0:' + params,
                                         path], check=True, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    return split(path, name)
+
+
+# Encode with the model's encoder
+def encode_model(out, name, options):
+    path = os.path.join(out, name + '.hevc')
+    subprocess.run([MODEL, 'encode'] + options.split() + ['-o', path], check=True, stdout=subprocess.DEVNULL)
+    return split(path, name)
+
+
+# Split a stream into access units with the trace of every NAL unit
+def split(path, name):
     trace = subprocess.run(['ffmpeg', '-hide_banner', '-i', path, '-c', 'copy', '-bsf:v', 'trace_headers', '-f', 'null',
                             '-'], check=True, capture_output=True, text=True).stderr
     data = open(path, 'rb').read()
@@ -139,11 +151,13 @@ def check_tools(section, values, job, prefix):
 
 
 # Stop when the model's outcome of a job disagrees with the one the specification gives: the header error, or 0
-# when the job is dispatched, the slice segments marked bad with HDR_SLICE in the bad record form, and those of
-# them whose header failed before slice_segment_address, whose record carries an all-ones address
+# when the job is dispatched, the slice segments marked bad with HDR_SLICE in the bad record form, those of
+# them whose header failed before slice_segment_address, whose record carries an all-ones address, and the
+# address and dependent_slice_segment_flag that given bad records carry
 def check_outcome(job, section, outcome, k, prefix):
     error, bad = outcome[:2]
     unknown = outcome[2] if len(outcome) > 2 else set()
+    fields = outcome[3] if len(outcome) > 3 else {}
     got = 0 if job['dispatched'] == '1' else int(job['error'], 16)
     if got != error:
         sys.exit('make_streams: job %d of %s: the model gives error %02x, the specification %02x' %
@@ -160,6 +174,10 @@ def check_outcome(job, section, outcome, k, prefix):
                 if segment in unknown and address != 0x3FFFF:
                     sys.exit('make_streams: job %d of %s: segment %d failed before its address, but the model gives '
                              'address %d' % (k, prefix, segment, address))
+                dependent = (section[pos] >> 38) & 1
+                if segment in fields and (address, dependent) != fields[segment]:
+                    sys.exit('make_streams: job %d of %s: segment %d is marked bad at address %d, dependent %d, '
+                             'not at %d, dependent %d' % ((k, prefix, segment, address, dependent) + fields[segment]))
                 marked.add(segment)
             segment += 1
         pos += 1 + length
@@ -309,8 +327,8 @@ def write_tools(make, out):
 
 
 # Cases whose outcome of each job the specification gives
-def write_outcomes(make, out):
-    cases = make(encode, out)
+def write_outcomes(make, out, source=encode):
+    cases = make(source, out)
     write_case([au for aus, _ in cases for au in aus], 8192, os.path.join(out, make.__name__),
                outcomes=[o for _, outcomes in cases for o in outcomes])
 
@@ -352,6 +370,9 @@ def main():
 
     # Later slice segments that name another PPS id
     write_outcomes(craft.later_pps, out)
+
+    # Dependent slice segments after an independent one marked bad, from the model's encoder
+    write_outcomes(craft.dependent_checks, out, encode_model)
 
     # The first six slot jobs, a reset of one cycle in the sixth, once SPS 3 and PPS 9 have joined SPS 0 and
     # PPS 5 so that the reset empties slots other than those last parsed, and the six jobs again

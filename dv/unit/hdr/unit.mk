@@ -16,7 +16,7 @@ HDR_UNIT_SETS := natural:8192:0 crafted:8192:0 syntax:8192:0 errors:8192:0 damag
   syntax:8192:60 errors:8192:30 rext:8192:60 ts_tools:8192:60 ts_resend:8192:0 ts_resend:8192:60 ts_midpic:8192:0 \
   rice:8192:0 rice:8192:60 rice_resend:8192:0 rice_resend:8192:60 align:8192:0 align:8192:60 align_resend:8192:0 \
   align_resend:8192:60 slots:8192:0 slots:8192:60 slots_reset:8192:0 slots_reset:8192:60 slice_checks:8192:0 \
-  slice_checks:8192:60 later_pps:8192:0 later_pps:8192:60
+  slice_checks:8192:60 later_pps:8192:0 later_pps:8192:60 dependent_checks:8192:0 dependent_checks:8192:60
 
 $(HDR_UNIT_BUILD)/files.f: $(HDR_UNIT_SOURCES) $(HDR_UNIT_DIR)/unit.mk
 	@mkdir -p $(dir $@)
