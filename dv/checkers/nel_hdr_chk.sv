@@ -140,6 +140,31 @@ module nel_hdr_chk #(
   a_no_drop :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rs_valid |-> rs_kind != 2'd3);
 
+  // Slice segment records of the section
+  localparam logic [7:0] REC_SLICE = 8'd4;
+
+  logic [11:0] words_left;
+  logic indep_good;
+  wire rs_word = rs_valid && rs_ready && rs_kind == RK_WORD;
+  wire slice_head = rs_word && words_left == 12'd0 && rs_data[7:0] == REC_SLICE;
+
+  // Count each record's words from its length. A bad record whose header failed before
+  // dependent_slice_segment_flag has the flag clear, and it counts as independent, as in the header path.
+  always @(posedge clk) begin
+    if (!rst_n || (rs_valid && rs_ready && rs_kind == RK_OPEN)) begin
+      words_left <= 12'd0;
+      indep_good <= 1'b0;
+    end else if (rs_word) begin
+      words_left <= (words_left == 12'd0) ? rs_data[19:8] : words_left - 12'd1;
+      if (slice_head && !rs_data[38]) indep_good <= !rs_data[63];
+    end
+  end
+
+  // A dependent segment after a bad independent one, or after none, is marked bad
+  a_dependent_bad :
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      slice_head && rs_data[38] |-> rs_data[63] || indep_good);
+
   // Element bus: one owner, one element per cycle
   a_one_owner :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $onehot0(el_owners));
