@@ -330,6 +330,16 @@ slice set, or when a job has no picture record.
      - the VPS, SPS and PPS of the next IDR picture sent after the last
        slice segment of the earlier one in the same job, with the SPS
        turning persistent Rice adaptation on or off
+   * - ``dependent_checks``
+     - intra IDR pictures of 80x48 luma samples from the model's encoder in
+       two to five slice segments, in which one independent segment has no
+       slice data or, with wavefronts, a last ``entry_point_offset_minus1``
+       of 0x7FFFFFFF, so it and the dependent segments after it are marked
+       bad. An illegal ``slice_qp_delta`` and entry points that sum to 2^32
+       are the controls. Each access unit is followed by itself unchanged,
+       ``make_streams.py`` stops unless the model marks exactly those
+       segments bad at their addresses and dependent flags, and the set runs
+       again with the window withholding its bytes in 60% of cycles
 
 The ``crafted``, ``syntax``, ``rext``, ``ts_tools``, ``ts_resend``,
 ``rice`` and ``rice_resend`` sets run a second time, and ``errors`` a third, with the window
