@@ -113,13 +113,13 @@ own. The repair buffers those outputs for hold, and the worst BC hold slack
 of most units lies on an output, a few ps above zero.
 
 The tree of ``nel_hdr``, the unit with the largest area and the most macros
-(33), takes about 280 to 350 ps at the WC corner and 165 to 215 ps at the BC
+(33), takes about 260 to 340 ps at the WC corner and 155 to 210 ps at the BC
 corner. At the WC corner its ports are therefore timed as if the flip-flops
-around it were clocked up to 150 ps earlier than its own, which makes the
+around it were clocked up to 140 ps earlier than its own, which makes the
 setup check of an input and the hold check of an output optimistic by as
-much. Every path from an input into its registers keeps at least 276.4 ps of
+much. Every path from an input into its registers keeps at least 410.4 ps of
 setup slack at that corner, and every path from its registers to an output
-at least 249.0 ps of hold slack, more than that difference. These figures
+at least 239.0 ps of hold slack, more than that difference. These figures
 come from ``report_clock_latency`` and ``find_timing_paths`` run on the
 layout of ``make pnr_nel_hdr`` outside the target.
 
@@ -147,9 +147,9 @@ clock.
 Results
 =======
 
-Every figure below holds for the RTL of revision ``0a2b7ec`` unless its
+Every figure below holds for the RTL of revision ``c2f1d16`` unless its
 row names another revision. Each layout row names the revision of its run,
-at which the unit's RTL was the same as at ``0a2b7ec``. Slack is in ps and
+at which the unit's RTL was the same as at ``c2f1d16``. Slack is in ps and
 area in um2. Cells are standard cells. The layout counts include the tap
 cells and leave out the fill cells. The layout area includes the macros,
 which take 817.2 of the 1,854.6 um2 of ``nel_csr``.
@@ -168,29 +168,33 @@ Full design
      - slack at 450 MHz
    * - ``make synth``
      - ``nel_top_large``
-     - 509,642
-     - 117,641.1
-     - 2
-     - 35
+     - 508,998
+     - 117,624.7
+     - -32
+     - 1
    * - ``make gate_netlist``
      - ``nel_top_small``
-     - 188,474
-     - 71,087.0
-     - 5
-     - 38
+     - 188,216
+     - 71,075.9
+     - 9
+     - 42
 
-The small build meets 450 MHz with 5 ps beyond the 33 ps asked. Its latest
-path runs from the end address of the NAL unit reader
-(``u_nal.u_read.end_reg``) to the word count of the NAL data FIFO
-(``u_nal.u_data_fifo.ram_count_reg``).
+The small build meets 450 MHz with 9 ps beyond the 33 ps asked. Its latest
+path is one of the bin loop. It runs from the phase register of the coding
+tree's control (``u_ctu.u_ctl.phase_reg``) to the context state register of
+S2 (``u_bin.s2_state_reg``).
 
-The large build meets 450 MHz with 2 ps beyond the 33 ps asked, so ``make
-synth`` passes. Its latest path runs from the count of the descriptor
-reader's slice segment record queue (``u_desc.rq_count_reg``) to the range
-lengths of the queued records (``u_desc.rq_len_reg``), outside the bin loop.
-The estimate of either build moves by some tens of ps when any RTL changes,
-because synthesis draws its cells anew, so a figure holds for its own
-revision only. The margin of the bin loop is measured apart (below).
+The large build misses the 33 ps asked by 32 ps, so ``make synth`` fails.
+By the estimate it still meets 450 MHz, with 1 ps to spare. Its latest path
+runs in the byte feed of engine 3, from the bit offset
+(``u_bin.u_feed.off_reg``) to the bytes of the window
+(``u_bin.u_feed.buf_reg``), both among the decoder's registers (see Bin
+loop). In the routed engine (``make pnr_nel_eng``), the paths from that
+offset register are among the decoder's paths whose worst three are listed
+under Bin loop. The estimate of either build moves by some tens of ps when
+any RTL changes, because synthesis draws its cells anew, so a figure holds
+for its own revision only. The margin of the bin loop is measured apart
+(below).
 
 Bin loop
 --------
@@ -278,7 +282,7 @@ below the estimate. The lines tell which paths from the decoder are the
 deepest, not how much they keep. ``make synth`` times its written netlist
 again for them.
 
-The first row below was measured on ``0a2b7ec``. The second comes from
+The first row below was measured on ``c2f1d16``. The second comes from
 release 1.0, when ``make synth_paths`` asked for the S2 margin alone, and
 was not repeated.
 
@@ -293,13 +297,13 @@ was not repeated.
      - area
      - slack (estimate)
    * - ``make synth_paths``
-     - ``0a2b7ec``
+     - ``c2f1d16``
      - S2 registers of the large build (92) and the decided-bin group
        (16,668 bits)
      - 100 and 100
-     - 526,489
-     - 118,918.3
-     - 0
+     - 525,419
+     - 118,876.7
+     - 4
    * - ``make synth_paths PATHS_MARGIN=400``, S2 registers alone
      - ``18d1599``
      - S2 registers of the large build (88)
@@ -308,15 +312,15 @@ was not repeated.
      - 116,079.6
      - 55
 
-The run meets the clock with both margins and 0.2 ps beyond them on its
-latest path, so every path into the S2 registers, and every path from the
-decoder's registers into an owner register, has at least 100 ps to spare at
-450 MHz by the estimate. That path runs from the residual unit's transform
-block size register (``u_res.log2_reg``) through the candidate's context
-index to ``s2_state_reg``, and the next two, 12.5 and 15.2 ps beyond, start
-in the coding tree's phase register (``u_ctu.u_ctl.phase_reg``) and CTB
-size register (``u_ctu.log2_ctb_reg``) of other engines. The S2 group holds
-the ``s2_align_reg`` of each engine beside the registers of release 1.0.
+The run meets the clock with both margins asked and 3.8 ps to spare, so
+every path into the S2 registers, and every path from the decoder's
+registers into an owner register, has at least 100 ps to spare at 450 MHz
+by the estimate. Its latest path lies outside both groups. It runs in the
+residual unit's bypass decoder, from the one-hot Rice parameter
+(``u_res.u_byp.rice_hot_reg``) to the suffix lengths
+(``u_res.u_byp.u_suffix.length_at``), and neither margin is asked of it.
+The S2 group holds the ``s2_align_reg`` of each engine beside the registers
+of release 1.0.
 
 The decided-bin group holds 229 registers and 16,668 bits for the four
 engines, 4,167 bits of each engine. The wide record and syntax storage of
@@ -394,11 +398,12 @@ the bin itself. Every path into the group keeps the 100 ps asked.
 
 The summaries of ``make synth`` and ``make synth_paths`` list the three
 paths from the decoder's registers that synthesis times as the deepest. On
-``0a2b7ec`` they end in the residual unit's bypass decoder, those of ``make
-synth`` in the suffix lengths (``u_res.u_byp.u_suffix.length_at``) and the
-level decoder (``u_res.u_byp.u_level.need_reg`` and ``second_last``), about
--840 to -850 ps, and those of ``make synth_paths`` in the one-hot Rice
-parameter (``u_res.u_byp.rice_hot_reg``), about -905 to -925 ps. Their
+``c2f1d16`` they end in the residual unit's bypass decoder. Those of ``make
+synth`` start at the byte feed's offset register and end in the suffix
+lengths (``u_res.u_byp.u_suffix.length_at``), about -920 to -925 ps. Those
+of ``make synth_paths`` start at the decoder's offset register
+(``u_ade.offset_reg``) and end in the suffix lengths and the one-hot Rice
+parameter (``u_res.u_byp.rice_hot_reg``), about -900 to -920 ps. Their
 slack by path comes from ideal clocks and no repair of large fan-outs and
 says nothing of the margin they keep. Layout gives the figures instead. The
 corner timing of ``make pnr`` reports the three worst setup paths from the
@@ -595,14 +600,14 @@ below 10 ps therefore still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_hdr``
-     - ``0a2b7ec``
-     - 59,463
+     - ``c2f1d16``
+     - 59,789
      - 33
-     - 51,411.7
-     - 222.9
-     - 54.4
-     - 621.8
-     - 11.5
+     - 51,369.1
+     - 182.6
+     - 54.3
+     - 665.8
+     - 10.7
      - 0
      - 0
      - equivalent, x as don't-care
@@ -638,7 +643,7 @@ Gate level
 ----------
 
 The simulations below ran on the netlist of ``make gate_netlist`` (Full
-design), with the testbenches of revision ``0a2b7ec``.
+design), with the testbenches of revision ``c2f1d16``.
 
 .. list-table::
    :header-rows: 1
