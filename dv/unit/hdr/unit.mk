@@ -53,6 +53,9 @@ test_hdr: $(HDR_UNIT_BUILD)/files.f $(HDR_UNIT_BUILD)/cases/stamp
 
 UNIT_TESTS += test_hdr
 
+# Make the cases before test_hdr and test_hdr_known run side by side, since both read them
+TEST_PREREQS += $(HDR_UNIT_BUILD)/files.f $(HDR_UNIT_BUILD)/cases/stamp
+
 # Cases that fail against the design today, listed in dv/known_failures.txt
 HDR_KNOWN_SETS := slots_order:8192:0
 
