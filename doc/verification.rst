@@ -1447,7 +1447,7 @@ alignment.
 Results
 -------
 
-The last run of ``make coverage`` was part of a ``make ci`` run at revision
+The last passing run of ``make coverage`` was part of a ``make ci`` run at revision
 ``2f8510c`` (the RTL of ``0a2b7ec``) in a fresh clone with an empty
 ``HOME`` on eight cores, and took 1,106 s. Its longest groups were
 ``test_top`` (1,064 s), ``test_eng_model`` (1,020 s) and
@@ -1760,7 +1760,7 @@ the longest groups start first.
 Run time
 --------
 
-The last ``make ci``, on ``2f8510c`` in a fresh clone with an empty
+The last ``make ci`` that passed, on ``2f8510c`` in a fresh clone with an empty
 ``HOME`` on eight cores, passed in 2,292 s: lint and elab in 23 s, the
 tests in about 560 s, the mutants in 575 s with the proofs beside them
 (241 s), and the coverage in 1,106 s. The two tests of
