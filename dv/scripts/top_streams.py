@@ -645,17 +645,22 @@ def make_overflow(args):
     manifest.write(args.manifest)
 
 
-def unescape(payload):
-    """RBSP of a NAL unit payload, without its emulation prevention bytes."""
-    out = bytearray()
+def raw_positions(payload):
+    """Raw byte index of each RBSP byte of a NAL unit payload."""
+    positions = []
     zeros = 0
-    for byte in payload:
+    for index, byte in enumerate(payload):
         if zeros >= 2 and byte == 3:
             zeros = 0
             continue
-        out.append(byte)
+        positions.append(index)
         zeros = zeros + 1 if byte == 0 else 0
-    return bytes(out)
+    return positions
+
+
+def unescape(payload):
+    """RBSP of a NAL unit payload, without its emulation prevention bytes."""
+    return bytes(payload[index] for index in raw_positions(payload))
 
 
 def escape(rbsp):
@@ -1295,19 +1300,6 @@ SLICE_DEPENDENT_CASES = (
     ("wpp_after_good_independent", "w3", None, 1, ()),
 )
 SLICE_DEPENDENT_ISSUE_WORDS = (0x8000000000300304, 0x8000004000B00304)
-
-
-def raw_positions(payload):
-    """Raw byte index of each RBSP byte of a NAL unit payload."""
-    positions = []
-    zeros = 0
-    for index, byte in enumerate(payload):
-        if zeros >= 2 and byte == 3:
-            zeros = 0
-            continue
-        positions.append(index)
-        zeros = zeros + 1 if byte == 0 else 0
-    return positions
 
 
 def make_slice_dependent(args):
