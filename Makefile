@@ -61,8 +61,11 @@ synth_unit:
 DECODER_REGS ?= *u_bin.u_ade.range_reg* *u_bin.u_ade.offset_reg* *u_bin.u_ade.mult* \
   *u_bin.u_feed.off_reg* *u_bin.u_feed.buf_reg* *u_bin.s2_state_reg*
 
+# Rated clock in ps, which synthesis and every layout unit must be timed at
+CLOCK_PS := 2222
+
 synth:
-	$(call synth_run_full,nel_top_large,rtl/nel_large.f,syn/nel_synth.sdc,$(BUILD)/synth/nel_top_large,$(DECODER_REGS))
+	$(call synth_run_full,nel_top_large,rtl/nel_large.f,syn/nel_synth.sdc,$(BUILD)/synth/nel_top_large,$(DECODER_REGS),$(CLOCK_PS))
 
 # Synthesize one build with a margin on the paths into the bin loop's S2 registers and
 # on the paths from the decoder into every owner register that they reach in one cycle
@@ -87,20 +90,22 @@ PNR_UNITS    ?= nel_csr nel_fetch nel_bin nel_sched nel_nal nel_res nel_ctu nel_
 PNR_FILELIST ?= rtl/nel_small.f
 PNR_JOBS     ?= 3
 pnr:
-	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr_,$(PNR_UNITS)) || true
-	@failed=0; for unit in $(PNR_UNITS); do \
+	@rm -f $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit)/summary.txt)
+	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr_,$(PNR_UNITS)) || status=$$?; \
+	failed=0; for unit in $(PNR_UNITS); do \
 	  summary=$(BUILD)/pnr/$$unit/summary.txt; \
-	  if [ -f $$summary ] && tail -n 1 $$summary | grep -q passed; then \
+	  if [ -f $$summary ] && tail -n 1 $$summary | grep -qx "$$unit: passed"; then \
 	    echo "pnr: $$unit passed"; \
 	  else \
 	    echo "pnr: $$unit FAILED ($$summary)"; failed=$$((failed + 1)); \
 	  fi; \
 	done; \
 	echo "$$(( $(words $(PNR_UNITS)) - failed )) passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	[ $$status -eq 0 ] || echo "pnr: the layout runs ended with status $$status"; \
+	[ $$failed -eq 0 ] && [ $$status -eq 0 ]
 
 pnr_%:
-	$(call pnr_run,$*,$(PNR_FILELIST),$(BUILD)/pnr/$*)
+	$(call pnr_run,$*,$(PNR_FILELIST),$(BUILD)/pnr/$*,$(CLOCK_PS))
 
 mutants:
 	dv/mutants/run.sh
