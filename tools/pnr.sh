@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # Layout of one unit under the stock flow, with sign-off checks
-# usage: tools/pnr.sh UNIT FILELIST OUTDIR
+# usage: tools/pnr.sh UNIT FILELIST OUTDIR CLOCK_PS
 set -uo pipefail
 unit=$1
 filelist=$(realpath "$2")
 out=$3
+clock=${4:-}
 root=$(realpath "$(dirname "$0")/..")
 tools=$root/tools
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
@@ -91,4 +92,4 @@ if [ -f "$out/netlist/$unit.v" ]; then
 fi
 
 # Summarize, failing on any missing or failing figure
-python3 "$tools/pnr_report.py" "$unit" "$out"
+python3 "$tools/pnr_report.py" "$unit" "$out" "$clock"

@@ -1,13 +1,24 @@
 #!/usr/bin/env bash
 # Synthesis of one top at the ASAP7 slow corner
-# usage: tools/synth.sh [--from 'PATTERN..'] TOP FILELIST SDC OUTDIR [extra synthesis flags]
+# usage: tools/synth.sh [--from 'PATTERN..'] [--clock PS] TOP FILELIST SDC OUTDIR [extra synthesis flags]
 # --from lists the decoder's registers, whose three worst paths go into the summary
+# --clock gives the rated period, which the constraints must set
 set -euo pipefail
 from=
-if [ "${1:-}" = "--from" ]; then
-  from=$2
+clock=
+while [ "${1:-}" = "--from" ] || [ "${1:-}" = "--clock" ]; do
+  case $1 in
+    --from) from=$2 ;;
+    --clock)
+      clock=$2
+      if ! [[ $clock =~ ^[0-9]+$ ]]; then
+        echo "synth: --clock needs the rated period in ps, not '$clock'" >&2
+        exit 1
+      fi
+      ;;
+  esac
   shift 2
-fi
+done
 top=$1
 filelist=$2
 sdc=$3
@@ -29,7 +40,8 @@ done
 
 mkdir -p "$out"
 rm -rf "$out/stages"
-rm -f "$out/summary.txt" "$out/decoder.txt" "$out/decoder_paths.txt"
+rm -f "$out/summary.txt" "$out/decoder.txt" "$out/decoder_paths.txt" "$out/$top.v" "$out/stat.txt" \
+  "$out/synth.log" "$out/starts.log"
 echo "synth: $top from $filelist"
 gatesyn --top "$top" "${libs[@]}" --sdc "$sdc" --sdc-dir "$(dirname "$sdc")" --same-polarity \
   --threads "${SYNTH_THREADS:-$(nproc)}" --stat "$out/stat.txt" --stages "$out/stages" \
@@ -43,6 +55,13 @@ gatesyn --top "$top" "${libs[@]}" --sdc "$sdc" --sdc-dir "$(dirname "$sdc")" --s
 if grep -q 'SDC-002' "$out/synth.log"; then
   grep 'SDC-002' "$out/synth.log" | head -n 5 >&2
   echo "synth: $top has constraints that were not applied" >&2
+  exit 1
+fi
+
+# Fail on registers that no clock reaches and on ports without delays, which are not timed
+if grep -qE 'SDC-00[36]' "$out/synth.log"; then
+  grep -E 'SDC-00[36]' "$out/synth.log" | head -n 5 >&2
+  echo "synth: $top has registers or ports that are not timed" >&2
   exit 1
 fi
 
@@ -82,6 +101,24 @@ fi
   fi
 } >"$out/summary.txt"
 cat "$out/summary.txt"
+
+# Read the result line in full: one clock, met or missed by so many ps
+result=$(grep -E 'FLOW-040\]' "$out/synth.log" || true)
+pattern='^Note: \[FLOW-040\] [0-9]+ cells, [0-9]+ of them registers, area [0-9.]+; the clock of ([0-9]+) ps is (met with [0-9]+ ps to spare|missed by [0-9]+ ps), by an estimate of the layout'
+if [ "$(printf '%s\n' "$result" | grep -c .)" != 1 ] || ! [[ $result =~ $pattern ]]; then
+  echo "synth: unparsed result in $out/synth.log: $result" >&2
+  exit 1
+fi
+period=${BASH_REMATCH[1]}
+unknown=$(grep -oE 'FLOW-04[0-9]' "$out/synth.log" | grep -vE 'FLOW-04[0-8]' | sort -u || true)
+if [ -n "$unknown" ]; then
+  echo "synth: result codes that this script does not read: $unknown" >&2
+  exit 1
+fi
+if [ -n "$clock" ] && [ "$period" != "$clock" ]; then
+  echo "synth: $top is timed at $period ps, not at the rated $clock ps" >&2
+  exit 1
+fi
 if grep -qE 'FLOW-04[24]\]|is missed by' "$out/summary.txt"; then
   echo "synth: $top misses the clock" >&2
   exit 2
