@@ -12,12 +12,16 @@ flow_home=${FLOW_HOME:-/opt/orfs/flow}
 pnr_exe=${PNR_EXE:-/usr/local/bin/laypnr}
 cores=${PNR_CORES:-$(nproc)}
 
-# PNR_CHECKS_ONLY=1 keeps an earlier layout and redoes the corner timing and the equivalence check
+# PNR_CHECKS_ONLY=1 keeps an earlier layout and redoes the corner timing and the equivalence
+# check, against a reference written anew from the RTL
 checks_only=${PNR_CHECKS_ONLY:-0}
 mkdir -p "$out"
 out=$(realpath "$out")
+failed=$out/failed_steps.txt
+rm -f "$failed"
 if [ "$checks_only" = 1 ] && [ -f "$out/results/asap7/$unit/base/6_final.odb" ]; then
-  rm -rf "$out"/eq/{eqcheck.work.*,rc,run.log,report.json,eq.log,job.yaml,in/net.v,in/stages} "$out/signoff.log" "$out/summary.txt"
+  rm -rf "$out"/eq/{eqcheck.work.*,rc,run.log,report.json,eq.log,job.yaml,ref.log,in} "$out"/{signoff,signoff_make,ref_make}.log \
+    "$out/summary.txt"
 else
   checks_only=0
   rm -rf "$out"/{netlist,eq,logs,objects,reports,results} "$out"/*.log "$out/summary.txt"
@@ -32,27 +36,32 @@ step() {
   echo "pnr: $unit: $1"
 }
 
+# Note a failed step, which fails the summary
+fail_step() {
+  echo "pnr: $unit: $1" >&2
+  echo "$1" >>"$failed"
+}
+
 # Synthesize for the flow and write the reference for the equivalence check
 if [ "$checks_only" = 0 ]; then
   step "synthesis"
-  "${flow[@]}" nel_netlist >"$out/synth_make.log" 2>&1 || echo "pnr: $unit: synthesis failed (netlist/synth.log)" >&2
+  "${flow[@]}" nel_netlist >"$out/synth_make.log" 2>&1 || fail_step "synthesis failed (netlist/synth.log)"
 fi
 if [ -f "$out/netlist/$unit.v" ]; then
+  step "reference for the equivalence check"
+  "${flow[@]}" nel_reference >"$out/ref_make.log" 2>&1 || fail_step "reference failed (eq/ref.log)"
   if [ "$checks_only" = 0 ]; then
-    step "reference for the equivalence check"
-    "${flow[@]}" nel_reference >"$out/ref_make.log" 2>&1 || echo "pnr: $unit: reference failed (eq/ref.log)" >&2
-
     # Place and route from the synthesized netlist
     step "place and route"
     "${flow[@]}" OPENROAD_EXE="$pnr_exe" SYNTH_NETLIST_FILES="$out/netlist/$unit.v" \
-      finish >"$out/flow.log" 2>&1 || echo "pnr: $unit: layout flow failed (flow.log)" >&2
+      finish >"$out/flow.log" 2>&1 || fail_step "layout flow failed (flow.log)"
   fi
 
   # Time both corners on the extracted layout and look for open nets
   if [ -f "$out/results/asap7/$unit/base/6_final.odb" ]; then
     step "corners and wiring"
     "${flow[@]}" OPENROAD_EXE="$pnr_exe" nel_signoff >"$out/signoff_make.log" 2>&1 ||
-      echo "pnr: $unit: corner timing failed (signoff.log)" >&2
+      fail_step "corner timing failed (signoff.log)"
   fi
 
   # Prove the routed netlist equal to the RTL

@@ -34,6 +34,8 @@ def main():
     failures = []
     if clock is None:
         failures.append("no rated clock given to check the layout against")
+    for line in (read(out / "failed_steps.txt") or "").splitlines():
+        failures.append(line)
 
     # Synthesis size and slack estimate
     synth = read(out / "netlist" / "synth.log") or ""
