@@ -25,4 +25,5 @@ nel_print_libs:
 
 .PHONY: nel_signoff
 nel_signoff:
-	$(OPENROAD_CMD) $(NEL_ROOT)/syn/signoff.tcl > $(WORK_HOME)/signoff.log 2>&1
+	NEL_LAYOUT_CHECKS=$(NEL_TOOLS)/pnr_checks.tcl $(OPENROAD_CMD) $(NEL_ROOT)/syn/signoff.tcl \
+	  > $(WORK_HOME)/signoff.log 2>&1
