@@ -25,10 +25,14 @@ therefore leaves every path at least 33 ps to spare at 450 MHz by the
 estimate, and its reported slack comes on top of that. ``make synth`` runs
 synthesis at its highest effort. At the default effort the estimate of the
 large build moved by over 200 ps between revisions that differed only in
-logic far from the latest path. ``make synth_unit UNIT=name`` does the same
-for one unit at the large build's sizes, with the parameters that both
-builds give it (``TAIL_OVERLAP`` 1 for ``nel_res``, ``syn/params.mk``),
-and ``make synth_units`` runs every unit in turn. Results go to ``build/synth/TOP/``: the netlist,
+logic far from the latest path. The run also fails when its result line
+cannot be read in full, when that line gives a period other than the rated
+2,222 ps (``CLOCK_PS`` in the ``Makefile``), and when synthesis reports
+registers that no clock reaches or ports without delays.
+``make synth_unit UNIT=name`` does the same for one unit at the large
+build's sizes, with the parameters that both builds give it
+(``TAIL_OVERLAP`` 1 for ``nel_res``, ``syn/params.mk``), and
+``make synth_units`` runs every unit in turn. Results go to ``build/synth/TOP/``: the netlist,
 ``stat.txt`` with cells and area, and ``summary.txt`` with the slack
 estimate and the latest path. The summary of ``make synth`` also lists the
 three worst paths that start at the decoder's registers (see Bin loop). The
@@ -40,8 +44,9 @@ Layout
 
 The small build holds about 200,000 cells, far past the 40,000 at which a
 block is laid out whole, so ``make pnr`` lays it out unit by unit. Every unit
-uses one config (``syn/config.mk``, with the unit in ``NEL_UNIT``) and the
-same constraints as synthesis. Units are built with the parameters that
+uses one config (``syn/config.mk``, with the unit in ``NEL_UNIT``) and one
+set of constraints (``syn/nel.sdc``), which ``make synth`` also reads beneath
+its setup margin. Units are built with the parameters that
 ``nel_top_small`` and ``nel_eng`` give them (``syn/params.mk``): one engine,
 4096-pixel line buffers, and ``TAIL_OVERLAP`` 1 for ``nel_res``. The
 engine (``nel_eng``, about 84,000 cells after synthesis) is laid out whole with its sequencer, descriptor
@@ -79,9 +84,27 @@ variables, runs the stock OpenROAD-flow-scripts flow from that netlist to a
 routed and filled layout, times the extracted layout at each corner
 (``syn/signoff.tcl``), counts signal nets without wires, and proves the
 routed netlist equal to the RTL. A unit passes only when every figure is
-present and the router reports no DRC violation, no net is unrouted, the
-setup and hold slack are zero or more at both corners, and the equivalence
-check passes. ``build/pnr/UNIT/summary.txt`` holds the figures of one unit.
+present and each of these holds:
+
+* The router reports no DRC violation.
+* The final layout has no unrouted net, no open or other wiring fault, and
+  no design-rule violation when it is checked as the router checks it,
+  because fill and the last steps come after the router's own count.
+* The layout is timed on one clock at the rated 2,222 ps.
+* Every input and output has both a min and a max delay, every endpoint is
+  timed and every register is clocked (``check_setup``).
+* The constraints hold no timing exception, so that no path is left untimed
+  unnoticed.
+* The setup and hold slack are plain numbers, zero or more and below the
+  period at both corners. The timer gives a huge slack where nothing is
+  timed.
+* The equivalence check ends with exit status 0 and an equivalent verdict.
+* No step of the unit's run (synthesis, reference, layout, corner timing)
+  ends with an error.
+
+``make pnr`` removes the summaries of its units before it starts, so a unit
+that is not laid out again fails rather than passing on an earlier run.
+``build/pnr/UNIT/summary.txt`` holds the figures of one unit.
 Set ``PNR_JOBS`` to run several units at once, and ``PNR_CORES`` to limit the
 cores of each. A unit takes up to 15 minutes on 8 cores.
 
@@ -479,10 +502,17 @@ Layout units
 ------------
 
 Each row comes from ``make pnr_UNIT``, the target that ``make pnr`` runs for
-each unit, and every unit passes. Every unit was laid out with the
-insertion delay in the port delays, the flow's own hold repair alone, and
-``nel_res`` at ``TAIL_OVERLAP`` 1. The worst WC setup path of ``nel_csr``,
-``nel_fetch``, ``nel_sched`` and ``nel_res`` starts at an input, that of
+each unit, and every unit passes. The checks of the clock, the constraints,
+the timing exceptions, the wiring, the final design rules and the failed
+steps were added by revision ``46c8e71``. ``nel_csr``, ``nel_fetch``,
+``nel_bin`` and ``nel_sched`` were laid out again with them, and passed with
+the figures of their rows. The other six units have not been laid out with
+them.
+
+Every unit was laid out with the insertion delay in the port delays, the
+flow's own hold repair alone, and ``nel_res`` at ``TAIL_OVERLAP`` 1. The
+worst WC setup path of ``nel_csr``, ``nel_fetch``, ``nel_sched`` and
+``nel_res`` starts at an input, that of
 ``nel_nal``, ``nel_bin`` and ``nel_ctu`` ends at an output, and that of
 ``nel_out``, ``nel_hdr`` and ``nel_eng`` runs between registers. A unit's
 figure moves by some tens of ps from one layout to the next.
@@ -666,7 +696,9 @@ Not run
 
 ``make pnr`` was not run in one piece. Each unit was laid out with its own
 target at the revision that its row names, and a unit was laid out again
-whenever its RTL changed. No KLayout DRC or LVS is run, because the ASAP7
+whenever its RTL changed. ``nel_nal``, ``nel_res``, ``nel_ctu``, ``nel_hdr``,
+``nel_out`` and ``nel_eng`` have not been laid out with the checks of
+revision ``46c8e71`` (Layout units). No KLayout DRC or LVS is run, because the ASAP7
 platform gives no sign-off deck beyond the router's own checks. The full
 design is synthesized and timed but never laid out. Of the top-level tests,
 only ``registers`` and one picture of ``natural`` run on the netlist,
