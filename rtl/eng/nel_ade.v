@@ -230,32 +230,91 @@ module nel_ade (
   wire [RANGE_W-1:0] trm_range_norm = trm_shift ? {trm_range[7:0], 1'b0} : trm_range;
   wire [RANGE_W-1:0] trm_offset_norm = trm_shift ? {offset_reg[7:0], fd_win[31]} : offset_reg;
 
-  // Compare against range multiples for up to four bypass bins
-  wire [MULT_W-1:0] byp_value = {offset_reg, fd_win[31:28]};
-  reg [MULT_W-1:0] byp_diff[0:NUM_MULT-1];
-  reg [NUM_MULT-1:0] byp_ge;
+  // Compare against range multiples for up to four bypass bins. Each comparison is split
+  // at the four window bits, so the register part settles while the window is selected.
+  localparam NIBBLE_W = MULT_W - RANGE_W;
+
+  wire [  MULT_W-1:0] byp_value = {offset_reg, fd_win[31:28]};
+  wire [NIBBLE_W-1:0] byp_nibble = fd_win[31:28];
+  reg  [  MULT_W-1:0] byp_diff                                [0:NUM_MULT-1];
+  reg  [NUM_MULT-1:1] byp_ge;
+  reg  [NUM_MULT-1:1] high_gt;
+  reg  [NUM_MULT-1:1] high_eq;
+  reg  [NUM_MULT-1:1] low_ge;
+  reg  [ RANGE_W-1:0] high_rem                                [1:NUM_MULT-1];
+  reg  [ RANGE_W-1:0] high_rem_borrow                         [1:NUM_MULT-1];
+  reg  [NIBBLE_W-1:0] low_rem                                 [1:NUM_MULT-1];
 
   always @* begin
     byp_diff[0] = byp_value;
-    byp_ge[0]   = 1'b1;
     for (m = 1; m < NUM_MULT; m = m + 1) begin
-      byp_diff[m] = byp_value - mult_reg[m];
-      byp_ge[m]   = (byp_value >= mult_reg[m]);
+      high_gt[m] = (offset_reg > mult_reg[m][MULT_W-1:NIBBLE_W]);
+      high_eq[m] = (offset_reg == mult_reg[m][MULT_W-1:NIBBLE_W]);
+      high_rem[m] = offset_reg - mult_reg[m][MULT_W-1:NIBBLE_W];
+      high_rem_borrow[m] = offset_reg + ~mult_reg[m][MULT_W-1:NIBBLE_W];
+      low_ge[m] = (byp_nibble >= mult_reg[m][NIBBLE_W-1:0]);
+      low_rem[m] = byp_nibble - mult_reg[m][NIBBLE_W-1:0];
+      byp_ge[m] = high_gt[m] || (high_eq[m] && low_ge[m]);
+      byp_diff[m] = {low_ge[m] ? high_rem[m] : high_rem_borrow[m], low_rem[m]};
+    end
+  end
+
+  // Decode the search q3..q0 as one-hot codes of its first two, three and four steps.
+  // Each code is a product of the comparisons on its own search path, so no step waits
+  // for the one before.
+  localparam NUM_HOT2 = 4;
+  localparam NUM_HOT3 = 8;
+
+  reg     [NUM_HOT2-1:0] byp_hot2;
+  reg     [NUM_HOT3-1:0] byp_hot3;
+  reg     [NUM_MULT-1:0] byp_hot4;
+  reg                    step3;
+  reg                    step2;
+  reg                    step1;
+  reg                    step0;
+  integer                k;
+
+  always @* begin
+    for (k = 0; k < NUM_MULT; k = k + 1) begin
+      step3 = (byp_ge[8] == k[3]);
+      step2 = (byp_ge[{k[3], 3'b100}] == k[2]);
+      step1 = (byp_ge[{k[3:2], 2'b10}] == k[1]);
+      step0 = (byp_ge[{k[3:1], 1'b1}] == k[0]);
+      byp_hot2[k[3:2]] = step3 && step2;
+      byp_hot3[k[3:1]] = step3 && step2 && step1;
+      byp_hot4[k] = step3 && step2 && step1 && step0;
     end
   end
 
   wire q3 = byp_ge[8];
-  wire q2 = q3 ? byp_ge[12] : byp_ge[4];
-  wire q1 = byp_ge[{q3, q2, 2'b10}];
-  wire q0 = byp_ge[{q3, q2, q1, 1'b1}];
+  wire q2 = byp_hot2[1] || byp_hot2[3];
+  wire q1 = |(byp_hot3 & 8'hAA);
+  wire q0 = |(byp_hot4 & 16'hAAAA);
 
   // Only the remainder bits below range are kept from each selection
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MULT_W-1:0] rem_sel1 = byp_diff[{q3, 3'b000}];
-  wire [MULT_W-1:0] rem_sel2 = byp_diff[{q3, q2, 2'b00}];
-  wire [MULT_W-1:0] rem_sel3 = byp_diff[{q3, q2, q1, 1'b0}];
-  wire [MULT_W-1:0] rem_sel4 = byp_diff[{q3, q2, q1, q0}];
+  reg [MULT_W-1:0] rem_sel1;
+  reg [MULT_W-1:0] rem_sel2;
+  reg [MULT_W-1:0] rem_sel3;
+  reg [MULT_W-1:0] rem_sel4;
   /* verilator lint_on UNUSEDSIGNAL */
+  integer j;
+
+  always @* begin
+    rem_sel1 = q3 ? byp_diff[8] : byp_diff[0];
+    rem_sel2 = {MULT_W{1'b0}};
+    rem_sel3 = {MULT_W{1'b0}};
+    rem_sel4 = {MULT_W{1'b0}};
+    for (j = 0; j < NUM_HOT2; j = j + 1) begin
+      rem_sel2 = rem_sel2 | ({MULT_W{byp_hot2[j]}} & byp_diff[4*j]);
+    end
+    for (j = 0; j < NUM_HOT3; j = j + 1) begin
+      rem_sel3 = rem_sel3 | ({MULT_W{byp_hot3[j]}} & byp_diff[2*j]);
+    end
+    for (j = 0; j < NUM_MULT; j = j + 1) begin
+      rem_sel4 = rem_sel4 | ({MULT_W{byp_hot4[j]}} & byp_diff[j]);
+    end
+  end
 
   // Mark an aligned bypass operation and the edges that load the multiples of 256
   wire align_byp = op_align && (op == `NEL_OP_BYP);
@@ -263,27 +322,41 @@ module nel_ade (
   wire range_align = (range_reg == RANGE_ALIGN);
   wire byp_wide = mult_ok_reg || align_byp;
 
-  // Take one bypass bin while the multiples catch up with a new range
-  wire [RANGE_W:0] one_value = {offset_reg, fd_win[31]};
-  wire one_bin = (one_value >= {1'b0, range_reg});
-  wire [RANGE_W-1:0] one_rem = one_bin ? one_value[RANGE_W-1:0] - range_reg : one_value[RANGE_W-1:0];
+  // Take one bypass bin while the multiples catch up with a new range, for both values
+  // of the window bit, which arrives late
+  function [RANGE_W:0] one_step;
+    input [RANGE_W:0] value;
+    input [RANGE_W-1:0] range;
+    reg ge;
+    begin
+      ge = (value >= {1'b0, range});
+      one_step = {ge, ge ? value[RANGE_W-1:0] - range : value[RANGE_W-1:0]};
+    end
+  endfunction
+
+  wire [RANGE_W:0] one_zero = one_step({offset_reg, 1'b0}, range_reg);
+  wire [RANGE_W:0] one_one = one_step({offset_reg, 1'b1}, range_reg);
+  wire [RANGE_W:0] one_pick = fd_win[31] ? one_one : one_zero;
+  wire one_bin = one_pick[RANGE_W];
+  wire [RANGE_W-1:0] one_rem = one_pick[RANGE_W-1:0];
 
   reg [2:0] byp_avail;
-  reg [RANGE_W-1:0] byp_offset;
+  reg [RANGE_W-1:0] byp_offset[1:4];
 
   always @* begin
     byp_avail = byp_wide ? 3'd4 : 3'd1;
     if (op_n < byp_avail) byp_avail = op_n;
     if (fd_bits < {3'b000, byp_avail}) byp_avail = fd_bits[2:0];
     if (!byp_wide) begin
-      byp_offset = one_rem;
+      byp_offset[1] = one_rem;
+      byp_offset[2] = one_rem;
+      byp_offset[3] = one_rem;
+      byp_offset[4] = one_rem;
     end else begin
-      case (byp_used)
-        3'd1: byp_offset = rem_sel1[11:3];
-        3'd2: byp_offset = rem_sel2[10:2];
-        3'd3: byp_offset = rem_sel3[9:1];
-        default: byp_offset = rem_sel4[RANGE_W-1:0];
-      endcase
+      byp_offset[1] = rem_sel1[11:3];
+      byp_offset[2] = rem_sel2[10:2];
+      byp_offset[3] = rem_sel3[9:1];
+      byp_offset[4] = rem_sel4[RANGE_W-1:0];
     end
   end
 
@@ -304,6 +377,11 @@ module nel_ade (
   wire [31:0] drain_mask = ~(32'hFFFFFFFF >> drain_bits);
   wire        drain_zero = ((fd_win & drain_mask) == 32'h0);
 
+  // Check the shift of both outcomes against the bits left
+  wire        lps_over = ({3'b000, lps_shift} > fd_left);
+  wire        mps_over = ({5'b00000, mps_shift} > fd_left);
+  wire        reg_over = reg_lps ? lps_over : mps_over;
+
   // Decide whether the operation completes
   always @* begin
     go           = 1'b0;
@@ -319,7 +397,7 @@ module nel_ade (
         take = {2'b00, reg_shift};
         range_change = 1'b1;
         if (fd_left < REG_NEED) begin
-          if ({3'b000, reg_shift} > fd_left) begin
+          if (reg_over) begin
             fault      = 1'b1;
             fault_code = `NEL_ERR_OVERRUN;
           end else begin
@@ -332,7 +410,6 @@ module nel_ade (
         end
       end
       `NEL_OP_BYP: begin
-        take = {2'b00, byp_used};
         if (align_byp && offset_reg[RANGE_W-1]) begin
           fault      = 1'b1;
           fault_code = `NEL_ERR_ALIGN_OFFSET;
@@ -434,7 +511,13 @@ module nel_ade (
 
   // Fire only NONE operations while the sequencer stops the bins
   assign fire = go && !err_reg && !(stop && (op != `NEL_OP_NONE));
-  assign fd_take = (fire || (drain && !err_reg)) ? take : 5'd0;
+
+  // Add the bypass count last, because it arrives from the owners after the decision.
+  // The take of the case is zero for a bypass operation.
+  wire       byp_fire = fire && (op == `NEL_OP_BYP);
+  wire [4:0] fixed_take = (fire || (drain && !err_reg)) ? take : 5'd0;
+
+  assign fd_take = fixed_take | {2'b00, byp_used & {3{byp_fire}}};
   assign fd_cross = fire && cross_now;
 
   // Flag a terminate bin of 1 that fails its landing or alignment check. Its value was
@@ -452,9 +535,12 @@ module nel_ade (
   wire mult_ok_hold = !mult_align || range_align;
 
   // Update range, offset and errors
+  reg [RANGE_W-1:0] offset_fixed;
+  reg [RANGE_W-1:0] offset_used[1:4];
+
   always @* begin
     range_next    = range_reg;
-    offset_next   = offset_reg;
+    offset_fixed  = offset_reg;
     armed_next    = armed_reg;
     err_next      = err_reg;
     err_code_next = err_code_reg;
@@ -463,23 +549,22 @@ module nel_ade (
     if (fire) begin
       case (op)
         `NEL_OP_REG: begin
-          range_next  = reg_lps ? lps_range : mps_range;
-          offset_next = reg_lps ? lps_offset : mps_offset;
+          range_next   = reg_lps ? lps_range : mps_range;
+          offset_fixed = reg_lps ? lps_offset : mps_offset;
         end
         `NEL_OP_BYP: begin
-          offset_next = byp_offset;
           if (align_byp) range_next = RANGE_ALIGN;
         end
         `NEL_OP_TRM: begin
           if (!trm_bin) begin
-            range_next  = trm_range_norm;
-            offset_next = trm_offset_norm;
+            range_next   = trm_range_norm;
+            offset_fixed = trm_offset_norm;
           end
         end
         `NEL_OP_INIT, `NEL_OP_AINIT: begin
-          range_next  = RANGE_INIT;
-          offset_next = fd_win[31:23];
-          armed_next  = 1'b1;
+          range_next   = RANGE_INIT;
+          offset_fixed = fd_win[31:23];
+          armed_next   = 1'b1;
         end
         default: begin
         end
@@ -495,6 +580,20 @@ module nel_ade (
       err_next      = 1'b0;
       err_code_next = `NEL_ERR_NONE;
     end
+  end
+
+  // Select the bypass remainder by the used count last
+  always @* begin
+    offset_used[1] = byp_fire ? byp_offset[1] : offset_fixed;
+    offset_used[2] = byp_fire ? byp_offset[2] : offset_fixed;
+    offset_used[3] = byp_fire ? byp_offset[3] : offset_fixed;
+    offset_used[4] = byp_fire ? byp_offset[4] : offset_fixed;
+    case (byp_used)
+      3'd1: offset_next = offset_used[1];
+      3'd2: offset_next = offset_used[2];
+      3'd3: offset_next = offset_used[3];
+      default: offset_next = offset_used[4];
+    endcase
   end
 
   always @(posedge clk) begin
