@@ -573,7 +573,12 @@ terminate bin of 0 or an initialization, the core resolves a single bypass
 bin by one comparison and reports ``s2_byp_n`` equal to 1. No cycle is
 lost, and from the second cycle of the group up to four bins resolve per
 cycle. The remainder after ``byp_used`` bins is taken from the comparison
-differences, so partial use costs nothing. At a substream end
+differences, so partial use costs nothing. Each comparison is split at the
+four stream bits, so the part against ``ivlOffset`` settles while the
+window is selected, and the bins and the remainders come from one-hot codes
+of the comparisons rather than a chain of selects. ``byp_used``, which
+arrives last from the owner, is the last select of the take and of the next
+offset. At a substream end
 ``s2_byp_n`` is also limited by the bits left.
 
 An aligned ``BYP`` operation sets ``ivlCurrRange`` to 256 when it fires

@@ -170,9 +170,8 @@ clock.
 Results
 =======
 
-Every figure below holds for the RTL of revision ``c2f1d16`` unless its
-row names another revision. Each layout row names the revision of its run,
-at which the unit's RTL was the same as at ``c2f1d16``. Slack is in ps and
+Every figure below holds for the RTL of revision ``002a580`` unless its
+row names another revision. Slack is in ps and
 area in um2. Cells are standard cells. The layout counts include the tap
 cells and leave out the fill cells. The layout area includes the macros,
 which take 817.2 of the 1,854.6 um2 of ``nel_csr``.
@@ -191,33 +190,38 @@ Full design
      - slack at 450 MHz
    * - ``make synth``
      - ``nel_top_large``
-     - 508,998
-     - 117,624.7
-     - -32
-     - 1
+     - 511,041
+     - 117,860.9
+     - 47
+     - 80
    * - ``make gate_netlist``
      - ``nel_top_small``
-     - 188,216
-     - 71,075.9
-     - 9
-     - 42
+     - 189,511
+     - 71,179.8
+     - 12
+     - 45
 
-The small build meets 450 MHz with 9 ps beyond the 33 ps asked. Its latest
-path is one of the bin loop. It runs from the phase register of the coding
-tree's control (``u_ctu.u_ctl.phase_reg``) to the context state register of
-S2 (``u_bin.s2_state_reg``).
+The small build meets 450 MHz with 12 ps beyond the 33 ps asked. Its latest
+path runs in the coding tree, from the CTB size register
+(``u_ctu.log2_ctb_reg``) to the record builder (``u_ctu.u_rec.open_reg``).
 
-The large build misses the 33 ps asked by 32 ps, so ``make synth`` fails.
-By the estimate it still meets 450 MHz, with 1 ps to spare. Its latest path
-runs in the byte feed of engine 3, from the bit offset
-(``u_bin.u_feed.off_reg``) to the bytes of the window
-(``u_bin.u_feed.buf_reg``), both among the decoder's registers (see Bin
-loop). In the routed engine (``make pnr_nel_eng``), the paths from that
-offset register are among the decoder's paths whose worst three are listed
-under Bin loop. The estimate of either build moves by some tens of ps when
-any RTL changes, because synthesis draws its cells anew, so a figure holds
-for its own revision only. The margin of the bin loop is measured apart
-(below).
+The large build meets 450 MHz with 47 ps beyond the 33 ps asked. Its latest
+path is one of the bin loop. It runs from the residual unit's
+significance scan (``u_res.u_sig.nxt_y_reg``) through the context index and
+read to the context state register of S2 (``u_bin.s2_state_reg``). Up to
+revision ``c2f1d16`` the large build missed the 33 ps by 32 ps on a path
+from the byte feed's bit offset (``u_bin.u_feed.off_reg``) through the
+bypass decision and the owners' bypass count back into the byte feed's
+window bytes. Revision ``002a580`` shortened that loop in ``nel_ade``: each
+comparison with a range multiple is split at the four window bits, the
+bypass bits and remainders come from one-hot codes of the comparisons rather
+than a chain of selects, the one-bin step is built for both values of the
+window bit, and the owners' bypass count is the last select of the take and
+of the next offset. The registers, their next states and the outputs are
+the same in every cycle. The estimate of either build moves by some tens of
+ps when any RTL changes, because synthesis draws its cells anew, so a figure
+holds for its own revision only. The margin of the bin loop is measured
+apart (below).
 
 Bin loop
 --------
@@ -305,7 +309,7 @@ below the estimate. The lines tell which paths from the decoder are the
 deepest, not how much they keep. ``make synth`` times its written netlist
 again for them.
 
-The first row below was measured on ``c2f1d16``. The second comes from
+The first row below was measured on ``002a580``. The second comes from
 release 1.0, when ``make synth_paths`` asked for the S2 margin alone, and
 was not repeated.
 
@@ -320,13 +324,13 @@ was not repeated.
      - area
      - slack (estimate)
    * - ``make synth_paths``
-     - ``c2f1d16``
+     - ``002a580``
      - S2 registers of the large build (92) and the decided-bin group
        (16,668 bits)
      - 100 and 100
-     - 525,419
-     - 118,876.7
-     - 4
+     - 530,390
+     - 119,296.6
+     - 95
    * - ``make synth_paths PATHS_MARGIN=400``, S2 registers alone
      - ``18d1599``
      - S2 registers of the large build (88)
@@ -335,13 +339,12 @@ was not repeated.
      - 116,079.6
      - 55
 
-The run meets the clock with both margins asked and 3.8 ps to spare, so
+The run meets the clock with both margins asked and 95 ps to spare, so
 every path into the S2 registers, and every path from the decoder's
 registers into an owner register, has at least 100 ps to spare at 450 MHz
-by the estimate. Its latest path lies outside both groups. It runs in the
-residual unit's bypass decoder, from the one-hot Rice parameter
-(``u_res.u_byp.rice_hot_reg``) to the suffix lengths
-(``u_res.u_byp.u_suffix.length_at``), and neither margin is asked of it.
+by the estimate, 195 ps on the latest path. Its latest path runs from the byte feed's bit offset
+(``u_bin.u_feed.off_reg``) to the residual unit's suffix lengths
+(``u_res.u_byp.u_suffix.length_at``), in the decided-bin group.
 The S2 group holds the ``s2_align_reg`` of each engine beside the registers
 of release 1.0.
 
@@ -421,18 +424,19 @@ the bin itself. Every path into the group keeps the 100 ps asked.
 
 The summaries of ``make synth`` and ``make synth_paths`` list the three
 paths from the decoder's registers that synthesis times as the deepest. On
-``c2f1d16`` they end in the residual unit's bypass decoder. Those of ``make
-synth`` start at the byte feed's offset register and end in the suffix
-lengths (``u_res.u_byp.u_suffix.length_at``), about -920 to -925 ps. Those
-of ``make synth_paths`` start at the decoder's offset register
-(``u_ade.offset_reg``) and end in the suffix lengths and the one-hot Rice
-parameter (``u_res.u_byp.rice_hot_reg``), about -900 to -920 ps. Their
+``002a580`` they end in the residual unit's bypass decoder. Those of ``make
+synth`` start at the decoder's offset register (``u_ade.offset_reg``) and
+end in the prefix count of the level decoder
+(``u_res.u_byp.u_level.level_prefix_reg``), about -676 to -721 ps. Those of
+``make synth_paths`` start at the byte feed's offset register and end in
+the suffix lengths (``u_res.u_byp.u_suffix.length_at``) and the Rice
+parameter (``u_res.u_byp.rice_reg``), about -831 to -860 ps. Their
 slack by path comes from ideal clocks and no repair of large fan-outs and
 says nothing of the margin they keep. Layout gives the figures instead. The
 corner timing of ``make pnr`` reports the three worst setup paths from the
 decoder's range, offset and multiple registers and the byte feed's offset
-register at the WC corner of the routed unit. The rows of ``nel_eng`` come
-from its layout on ``9f0fd08``, and the row of ``nel_bin`` from ``a9d2945``:
+register at the WC corner of the routed unit. The rows below come from the
+layouts of ``002a580``:
 
 .. list-table::
    :header-rows: 1
@@ -443,25 +447,25 @@ from its layout on ``9f0fd08``, and the row of ``nel_bin`` from ``a9d2945``:
      - WC setup slack
    * - ``nel_eng``
      - ``u_bin.u_feed.off_reg[2]``
-     - ``u_ctu.u_rec.open_reg[3]``
-     - 264.0
-   * - ``nel_eng``
-     - ``u_bin.u_feed.off_reg[2]``
      - ``u_ctu.u_rec.count_reg[3]``
-     - 267.9
+     - 239.3
    * - ``nel_eng``
      - ``u_bin.u_feed.off_reg[2]``
-     - ``u_ctu.u_rec.open_reg[0]``
-     - 268.1
+     - ``u_res.u_byp.u_suffix.length_at[3][3]``
+     - 248.2
+   * - ``nel_eng``
+     - ``u_bin.u_feed.off_reg[2]``
+     - ``u_ctu.u_rec.count_reg[2]``
+     - 249.9
    * - ``nel_bin``
      - ``u_feed.off_reg[2]``
      - ``s2_byp_bits[0]`` (port)
-     - 348.4
+     - 427.9
 
-The three of the routed engine end in the open-record and word counts of
-the coding tree's record queue, the end of the latest path of ``make
-synth``. The path of ``nel_bin`` ends at a port, whose output delay carries
-the 200 ps insertion delay.
+The three of the routed engine end in the word count of the coding tree's
+record queue and in the residual unit's suffix lengths. The path of
+``nel_bin`` ends at a port, whose output delay carries the 200 ps insertion
+delay.
 
 With 400 ps asked of the S2 registers at release 1.0, the latest paths of
 the large build all ended in the S2 state register, and their slack at the
@@ -501,13 +505,11 @@ index and the context read (S1).
 Layout units
 ------------
 
-Each row comes from ``make pnr_UNIT``, the target that ``make pnr`` runs for
-each unit, and every unit passes. The checks of the clock, the constraints,
-the timing exceptions, the wiring, the final design rules and the failed
-steps were added by revision ``46c8e71``. ``nel_csr``, ``nel_fetch``,
-``nel_bin`` and ``nel_sched`` were laid out again with them, and passed with
-the figures of their rows. The other six units have not been laid out with
-them.
+Every row comes from one run of ``make pnr`` on revision ``002a580``, with
+every check listed under Layout, and every unit passes. The routed design
+rule check and the wiring check of the final layout found no fault in any
+unit, no unit has a timing exception, and every unit is timed on the one
+clock at 2,222 ps.
 
 Every unit was laid out with the insertion delay in the port delays, the
 flow's own hold repair alone, and ``nel_res`` at ``TAIL_OVERLAP`` 1. The
@@ -539,7 +541,7 @@ below 10 ps therefore still passes.
      - equivalence
      - result
    * - ``nel_csr``
-     - ``a9d2945``
+     - ``002a580``
      - 9,017
      - 8
      - 1,854.6
@@ -552,7 +554,7 @@ below 10 ps therefore still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_fetch``
-     - ``9cbc88c``
+     - ``002a580``
      - 19,740
      - 4
      - 3,514.0
@@ -565,20 +567,20 @@ below 10 ps therefore still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_bin``
-     - ``a9d2945``
-     - 19,203
+     - ``002a580``
+     - 19,934
      - 0
-     - 2,800.8
-     - 327.0
+     - 2,793.3
+     - 387.8
      - 54.3
-     - 747.8
-     - 13.7
+     - 682.5
+     - 12.8
      - 0
      - 0
      - equivalent, x as don't-care
      - passed
    * - ``nel_sched``
-     - ``9cbc88c``
+     - ``002a580``
      - 10,693
      - 0
      - 1,363.0
@@ -591,7 +593,7 @@ below 10 ps therefore still passes.
      - equivalent, x free
      - passed
    * - ``nel_nal``
-     - ``a9d2945``
+     - ``002a580``
      - 22,692
      - 0
      - 3,063.8
@@ -604,7 +606,7 @@ below 10 ps therefore still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_res``
-     - ``a9d2945``
+     - ``002a580``
      - 19,757
      - 0
      - 2,224.2
@@ -617,7 +619,7 @@ below 10 ps therefore still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_ctu``
-     - ``9f0fd08``
+     - ``002a580``
      - 24,282
      - 0
      - 3,126.2
@@ -630,7 +632,7 @@ below 10 ps therefore still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_hdr``
-     - ``c2f1d16``
+     - ``002a580``
      - 59,789
      - 33
      - 51,369.1
@@ -643,7 +645,7 @@ below 10 ps therefore still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_out``
-     - ``a9d2945``
+     - ``002a580``
      - 45,648
      - 0
      - 6,430.7
@@ -656,14 +658,14 @@ below 10 ps therefore still passes.
      - equivalent, x free
      - passed
    * - ``nel_eng``
-     - ``9f0fd08``
-     - 93,136
+     - ``002a580``
+     - 92,031
      - 2
-     - 12,280.2
-     - 258.9
-     - 46.4
-     - 741.3
-     - 9.9
+     - 12,201.8
+     - 224.5
+     - 40.2
+     - 714.2
+     - 0.3
      - 0
      - 0
      - equivalent, x as don't-care
@@ -673,7 +675,7 @@ Gate level
 ----------
 
 The simulations below ran on the netlist of ``make gate_netlist`` (Full
-design), with the testbenches of revision ``c2f1d16``.
+design) of revision ``002a580``.
 
 .. list-table::
    :header-rows: 1
@@ -694,11 +696,7 @@ design), with the testbenches of revision ``c2f1d16``.
 Not run
 =======
 
-``make pnr`` was not run in one piece. Each unit was laid out with its own
-target at the revision that its row names, and a unit was laid out again
-whenever its RTL changed. ``nel_nal``, ``nel_res``, ``nel_ctu``, ``nel_hdr``,
-``nel_out`` and ``nel_eng`` have not been laid out with the checks of
-revision ``46c8e71`` (Layout units). No KLayout DRC or LVS is run, because the ASAP7
+No KLayout DRC or LVS is run, because the ASAP7
 platform gives no sign-off deck beyond the router's own checks. The full
 design is synthesized and timed but never laid out. Of the top-level tests,
 only ``registers`` and one picture of ``natural`` run on the netlist,
