@@ -123,18 +123,37 @@ module nel_ctx (
 
   assign stat_coeff = {stat_reg[3], stat_reg[2], stat_reg[1], stat_reg[0]};
 
-  // Store the contexts and counters without reset, since INIT sets the working set
-  // before any read and the saved sets are loaded only after a save
+  // Store the working set without reset, since INIT sets it before any read
   always @(posedge clk) begin
     for (i = 0; i < NUM_CTX; i = i + 1) begin
       ctx_reg[i] <= ctx_next[i];
-      wpp_reg[i] <= wpp_next[i];
-      dep_reg[i] <= dep_next[i];
     end
     for (i = 0; i < NUM_STAT; i = i + 1) begin
-      stat_reg[i]     <= stat_next[i];
-      stat_wpp_reg[i] <= stat_wpp_next[i];
-      stat_dep_reg[i] <= stat_dep_next[i];
+      stat_reg[i] <= stat_next[i];
+    end
+  end
+
+  // Reset the saved sets, so that a load of a set that no save has written since
+  // reset gives every context state 0 and every counter 0
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        wpp_reg[i] <= {STATE_W{1'b0}};
+        dep_reg[i] <= {STATE_W{1'b0}};
+      end
+      for (i = 0; i < NUM_STAT; i = i + 1) begin
+        stat_wpp_reg[i] <= {STAT_W{1'b0}};
+        stat_dep_reg[i] <= {STAT_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < NUM_CTX; i = i + 1) begin
+        wpp_reg[i] <= wpp_next[i];
+        dep_reg[i] <= dep_next[i];
+      end
+      for (i = 0; i < NUM_STAT; i = i + 1) begin
+        stat_wpp_reg[i] <= stat_wpp_next[i];
+        stat_dep_reg[i] <= stat_dep_next[i];
+      end
     end
   end
 
