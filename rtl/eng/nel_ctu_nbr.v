@@ -33,22 +33,24 @@ module nel_ctu_nbr #(
   localparam LB_AW = $clog2(LB_DEPTH);
   localparam LB_W = 24;
 
-  reg     [      1:0] above_depth_reg                           [0:7];
-  reg     [      1:0] left_depth_reg                            [0:7];
-  reg                 above_skip_reg                            [0:7];
-  reg                 left_skip_reg                             [0:7];
-  reg     [ LB_W-1:0] lb_word_reg;
+  reg     [         1:0] above_depth_reg                           [0:7];
+  reg     [         1:0] left_depth_reg                            [0:7];
+  reg                    above_skip_reg                            [0:7];
+  reg                    left_skip_reg                             [0:7];
+  reg     [    LB_W-1:0] lb_word_reg;
+  reg     [LB_DEPTH-1:0] lb_valid_reg;
+  reg                    lb_ok_reg;
 
   // Line buffer word and column of this CTU
-  wire    [      3:0] ctb_cols = 4'd1 << (log2_ctb - 3'd3);
+  wire    [         3:0] ctb_cols = 4'd1 << (log2_ctb - 3'd3);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [     11:0] col8 = {2'd0, ctb_x} << (log2_ctb - 3'd3);
+  wire    [        11:0] col8 = {2'd0, ctb_x} << (log2_ctb - 3'd3);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [      2:0] col_offset = col8[2:0];
-  wire    [LB_AW-1:0] lb_addr = col8[LB_AW+2:3];
-  wire    [ LB_W-1:0] lb_rdata;
-  reg     [ LB_W-1:0] lb_wdata;
-  integer             j;
+  wire    [         2:0] col_offset = col8[2:0];
+  wire    [   LB_AW-1:0] lb_addr = col8[LB_AW+2:3];
+  wire    [    LB_W-1:0] lb_rdata;
+  reg     [    LB_W-1:0] lb_wdata;
+  integer                j;
 
   nel_ram_dp #(
       .WIDTH(LB_W),
@@ -63,13 +65,29 @@ module nel_ctu_nbr #(
       .rd_data(lb_rdata)
   );
 
+  // Read a word that no CTU has written since reset as zeros
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lb_valid_reg <= {LB_DEPTH{1'b0}};
+      lb_ok_reg    <= 1'b0;
+    end else begin
+      if (lb_write) begin
+        lb_valid_reg[lb_addr] <= 1'b1;
+      end
+      if (lb_read) begin
+        lb_ok_reg <= lb_valid_reg[lb_addr];
+      end
+    end
+  end
+  wire [LB_W-1:0] lb_line = lb_ok_reg ? lb_rdata : {LB_W{1'b0}};
+
   // Writes of the previous edge, applied one cycle late
-  reg       cu_write_reg;
-  reg       skip_write_reg;
-  reg       skip_flag_reg;
-  reg [2:0] skip_x8_reg;
-  reg [2:0] skip_y8_reg;
-  reg [2:0] skip_log2_reg;
+  reg             cu_write_reg;
+  reg             skip_write_reg;
+  reg             skip_flag_reg;
+  reg  [     2:0] skip_x8_reg;
+  reg  [     2:0] skip_y8_reg;
+  reg  [     2:0] skip_log2_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       cu_write_reg   <= 1'b0;
@@ -143,19 +161,29 @@ module nel_ctu_nbr #(
   end
 
   always @(posedge clk) begin
-    for (j = 0; j < 8; j = j + 1) begin
-      if (write_pending) begin
-        above_depth_reg[j] <= above_depth_view[j];
-        above_skip_reg[j]  <= above_skip_view[j];
-        left_depth_reg[j]  <= left_depth_view[j];
-        left_skip_reg[j]   <= left_skip_view[j];
-      end else if (lb_latch) begin
-        above_depth_reg[j] <= lb_rdata[rd_slot[j]*3+:2];
-        above_skip_reg[j]  <= lb_rdata[rd_slot[j]*3+2];
+    if (!rst_n) begin
+      for (j = 0; j < 8; j = j + 1) begin
+        above_depth_reg[j] <= 2'd0;
+        above_skip_reg[j]  <= 1'b0;
+        left_depth_reg[j]  <= 2'd0;
+        left_skip_reg[j]   <= 1'b0;
       end
-    end
-    if (lb_latch) begin
-      lb_word_reg <= lb_rdata;
+      lb_word_reg <= {LB_W{1'b0}};
+    end else begin
+      for (j = 0; j < 8; j = j + 1) begin
+        if (write_pending) begin
+          above_depth_reg[j] <= above_depth_view[j];
+          above_skip_reg[j]  <= above_skip_view[j];
+          left_depth_reg[j]  <= left_depth_view[j];
+          left_skip_reg[j]   <= left_skip_view[j];
+        end else if (lb_latch) begin
+          above_depth_reg[j] <= lb_line[rd_slot[j]*3+:2];
+          above_skip_reg[j]  <= lb_line[rd_slot[j]*3+2];
+        end
+      end
+      if (lb_latch) begin
+        lb_word_reg <= lb_line;
+      end
     end
   end
 
