@@ -299,15 +299,20 @@ module nel_ctu_ipm (
   // Mode storage at the right and bottom edges
   always @(posedge clk) begin
     for (i = 0; i < 16; i = i + 1) begin
-      if (mode_fire && (i[3:0] >= pu_y4) && (i[4:0] < pu_y4_end)) begin
-        left_reg[i] <= mode_sel;
-      end else if (fill_reg && (i[3:0] >= fill_y4_reg) && (i[4:0] < fill_y4_end)) begin
-        left_reg[i] <= MODE_DC;
-      end
-      if (mode_fire && (i[3:0] >= pu_x4) && (i[4:0] < pu_x4_end)) begin
-        above_reg[i] <= mode_sel;
-      end else if (fill_reg && (i[3:0] >= fill_x4_reg) && (i[4:0] < fill_x4_end)) begin
+      if (!rst_n) begin
+        left_reg[i]  <= MODE_DC;
         above_reg[i] <= MODE_DC;
+      end else begin
+        if (mode_fire && (i[3:0] >= pu_y4) && (i[4:0] < pu_y4_end)) begin
+          left_reg[i] <= mode_sel;
+        end else if (fill_reg && (i[3:0] >= fill_y4_reg) && (i[4:0] < fill_y4_end)) begin
+          left_reg[i] <= MODE_DC;
+        end
+        if (mode_fire && (i[3:0] >= pu_x4) && (i[4:0] < pu_x4_end)) begin
+          above_reg[i] <= mode_sel;
+        end else if (fill_reg && (i[3:0] >= fill_x4_reg) && (i[4:0] < fill_x4_end)) begin
+          above_reg[i] <= MODE_DC;
+        end
       end
     end
   end
