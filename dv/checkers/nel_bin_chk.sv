@@ -75,8 +75,12 @@ module nel_bin_chk (
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_CTX; i++) begin
-      if (copy_en && copy_op == `NEL_OP_WPP_SAVE) shadow_wpp[i] <= shadow_work[i];
-      if (copy_en && copy_op == `NEL_OP_DEP_SAVE) shadow_dep[i] <= shadow_work[i];
+      if (!rst_n) begin
+        shadow_wpp[i] <= '0;
+        shadow_dep[i] <= '0;
+      end
+      if (rst_n && copy_en && copy_op == `NEL_OP_WPP_SAVE) shadow_wpp[i] <= shadow_work[i];
+      if (rst_n && copy_en && copy_op == `NEL_OP_DEP_SAVE) shadow_dep[i] <= shadow_work[i];
       if (copy_en && copy_op == `NEL_OP_WPP_LOAD) shadow_work[i] <= shadow_wpp[i];
       if (copy_en && copy_op == `NEL_OP_DEP_LOAD) shadow_work[i] <= shadow_dep[i];
       if (ini_wr_en && int'(ini_wr_grp) == i / 8) shadow_work[i] <= ini_wr_states[7*(i%8)+:7];
