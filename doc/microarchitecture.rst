@@ -1539,6 +1539,12 @@ bound checker asserts that neither flag is read in the cycle it is decided.
 Both are written into the left and above storage one cycle later (see
 below). The line buffer word of a CTU is read in the CTU's first cycle and
 written back in its last one, and these two never fall in the same cycle.
+A CTU can count a neighbour as available that no CTU has written since
+reset, when that neighbour lies in a slice segment lost from the access
+unit. Each line buffer word therefore has a valid bit, cleared in reset and set
+by the word's write, and a word read without it gives zeros. The edge
+storage of depths and skip flags resets to 0, and that of the intra modes
+of ``nel_ctu_ipm`` to DC.
 
 The bin in S2 (``s2_bin``, and the bypass bins through ``byp_done`` and
 ``byp_used``) resolves late in the cycle, so only the registers that the
@@ -2420,9 +2426,9 @@ one array.
      - 4 ``fakeregfile_32x46``
 
 Everything else is stored in flip-flops and stays under 4,096 bits per
-array. The largest are the context store of each engine (three sets of 155
-contexts of 7 bits, 3,234 bits, which the requirements keep in
-flip-flops), the above line buffer of ``nel_ctu_nbr`` (128 x 24, a
+array. The largest are the context store of each engine (three sets of 161
+contexts of 7 bits and four 6-bit counters, 3,453 bits, which the
+requirements keep in flip-flops), the above line buffer of ``nel_ctu_nbr`` (128 x 24, a
 ``nel_ram_dp`` in flip-flops), the two packing buffer halves of each
 ``nel_out_source`` (32 x 64 each, in ``nel_ram_dp``), the lookahead buffer
 of ``nel_nal`` (8 x 181), the per-engine completion queues of
