@@ -68,15 +68,18 @@ module nel_bin_chk (
     align_rest = {1'b0, value[7:0]};
   endfunction
 
-  // Shadow the three context sets from the write, init and copy events
+  // Shadow the three context sets from the write, init and copy events, and clear the saved
+  // sets at reset
   logic [6:0] shadow_work[NUM_CTX];
   logic [6:0] shadow_wpp [NUM_CTX];
   logic [6:0] shadow_dep [NUM_CTX];
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_CTX; i++) begin
-      if (copy_en && copy_op == `NEL_OP_WPP_SAVE) shadow_wpp[i] <= shadow_work[i];
-      if (copy_en && copy_op == `NEL_OP_DEP_SAVE) shadow_dep[i] <= shadow_work[i];
+      if (!rst_n) shadow_wpp[i] <= 7'd0;
+      else if (copy_en && copy_op == `NEL_OP_WPP_SAVE) shadow_wpp[i] <= shadow_work[i];
+      if (!rst_n) shadow_dep[i] <= 7'd0;
+      else if (copy_en && copy_op == `NEL_OP_DEP_SAVE) shadow_dep[i] <= shadow_work[i];
       if (copy_en && copy_op == `NEL_OP_WPP_LOAD) shadow_work[i] <= shadow_wpp[i];
       if (copy_en && copy_op == `NEL_OP_DEP_LOAD) shadow_work[i] <= shadow_dep[i];
       if (ini_wr_en && int'(ini_wr_grp) == i / 8) shadow_work[i] <= ini_wr_states[7*(i%8)+:7];
@@ -244,7 +247,7 @@ bind nel_bin nel_bin_chk u_nel_bin_chk (
     .core_err_code(core_err_code)
 );
 
-// Context store checker of the StatCoeff counters
+// Context store checker of the StatCoeff counters and loaded states
 module nel_ctx_chk (
     input logic        clk,
     input logic        rst_n,
@@ -256,11 +259,13 @@ module nel_ctx_chk (
     input logic [ 5:0] stat_wr_value,
     input logic [23:0] stat_coeff,
     input logic [23:0] stat_wpp,
-    input logic [23:0] stat_dep
+    input logic [23:0] stat_dep,
+    input logic [ 6:0] ctx_state    [`NEL_CTX_COUNT]
 );
 
   localparam int STAT_W = `NEL_STAT_W;
   localparam int STAT_MAX = 56;
+  localparam int STATE_MAX = 62;
 
   // Working counters after the write of this cycle
   logic [23:0] stat_written;
@@ -274,6 +279,19 @@ module nel_ctx_chk (
   wire load_dep = copy_en && copy_op == `NEL_OP_DEP_LOAD;
   wire save_wpp = copy_en && copy_op == `NEL_OP_WPP_SAVE;
   wire save_dep = copy_en && copy_op == `NEL_OP_DEP_SAVE;
+
+  // Bound the working counters and the pStateIdx of every working context
+  logic stat_in_range;
+  logic state_in_range;
+
+  always_comb begin
+    stat_in_range = 1'b1;
+    for (int i = 0; i < 4; i++)
+      stat_in_range = stat_in_range && (stat_coeff[STAT_W*i+:STAT_W] <= STAT_MAX);
+    state_in_range = 1'b1;
+    for (int i = 0; i < `NEL_CTX_COUNT; i++)
+      state_in_range = state_in_range && (ctx_state[i][5:0] <= STATE_MAX);
+  end
 
   // Keep every counter write apart from INIT and the copies
   a_stat_wr_alone :
@@ -303,6 +321,16 @@ module nel_ctx_chk (
   a_stat_dep_load :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       load_dep |=> stat_coeff === $past(stat_dep));
+
+  // Load only counters of 56 or less and states of pStateIdx 62 or less. The residual unit
+  // takes the loaded counters as they are, and the decoder has no transition from pStateIdx 63.
+  a_stat_load_max :
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      load_wpp || load_dep |=> stat_in_range);
+
+  a_state_load_max :
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      load_wpp || load_dep |=> state_in_range);
 
   a_stat_wpp_save :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n))
@@ -340,5 +368,6 @@ bind nel_ctx nel_ctx_chk u_nel_ctx_chk (
     .stat_wr_value(stat_wr_value),
     .stat_coeff   (stat_coeff),
     .stat_wpp     ({stat_wpp_reg[3], stat_wpp_reg[2], stat_wpp_reg[1], stat_wpp_reg[0]}),
-    .stat_dep     ({stat_dep_reg[3], stat_dep_reg[2], stat_dep_reg[1], stat_dep_reg[0]})
+    .stat_dep     ({stat_dep_reg[3], stat_dep_reg[2], stat_dep_reg[1], stat_dep_reg[0]}),
+    .ctx_state    (ctx_reg)
 );
