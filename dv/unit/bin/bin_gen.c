@@ -12,7 +12,8 @@ enum { ERR_NONE = 0x00, ERR_OVERRUN = 0x01, ERR_EARLY_END = 0x02, ERR_PCM_ALIGN 
        ERR_ALIGN_OFFSET = 0x0E };
 enum { CASE_RANDOM, CASE_PERF_REG, CASE_PERF_BYP, CASE_OVERRUN, CASE_EARLY_SUBSET,
        CASE_EARLY_EOS, CASE_PCM_ALIGN, CASE_SUBSET_AT_END, CASE_PCM_AT_END, CASE_ALIGN_RANDOM,
-       CASE_ALIGN_PERF, CASE_ALIGN_OFFSET, CASE_ALIGN_STARVED, CASE_ALIGN_OVERRUN, CASE_KINDS };
+       CASE_ALIGN_PERF, CASE_ALIGN_OFFSET, CASE_ALIGN_STARVED, CASE_ALIGN_OVERRUN, CASE_COLD_RESET,
+       CASE_COLD_LOAD, CASE_KINDS };
 #define NUM_CTX 161
 
 /* rangeTabLps, ITU-T H.265 (04/2013), Table 9-46 */
@@ -516,6 +517,35 @@ static void gen_case(int kind) {
   }
 }
 
+/* Load both saved sets right after a reset, with no save before, then save and load again.
+ * The testbench resets the core at the single operation of the first case, which clears both
+ * saved sets to state 0. */
+static void gen_cold_load(void) {
+  begin_case(CASE_COLD_RESET);
+  op_none();
+
+  begin_case(CASE_COLD_LOAD);
+  memset(wpp_store, 0, sizeof wpp_store);
+  memset(dep_store, 0, sizeof dep_store);
+  wpp_saved = 1;
+  dep_saved = 1;
+  op_copy(OP_WPP_LOAD);
+  op_copy(OP_DEP_LOAD);
+  op_ainit();
+
+  /* Decode from the loaded states, then copy the changed set both ways */
+  for (int i = 0; i < 40; i++) random_reg(NUM_CTX, 70);
+  op_copy(OP_WPP_SAVE);
+  random_body(rnd_range(20, 60), 0);
+  op_copy(OP_DEP_SAVE);
+  random_body(rnd_range(20, 60), 0);
+  op_copy(OP_WPP_LOAD);
+  random_body(rnd_range(20, 60), 0);
+  op_copy(OP_DEP_LOAD);
+  random_body(rnd_range(20, 60), 0);
+  end_segment(0);
+}
+
 int main(int argc, char **argv) {
   if (argc < 4) { fprintf(stderr, "usage: bin_gen SEED CASES OUTDIR\n"); return 2; }
   rng_state = 0x9E3779B97F4A7C15ull ^ (uint64_t)strtoull(argv[1], 0, 0) * 0x100000001B3ull;
@@ -581,6 +611,10 @@ int main(int argc, char **argv) {
     }
   }
 
+  /* Append the loads after reset, so that the earlier cases stay as they were */
+  int align_cases = case_id - plain_cases;
+  gen_cold_load();
+
   snprintf(path, sizeof path, "%s/ops.txt", argv[3]);
   ops_file = fopen(path, "w");
   if (!ops_file) { perror(path); return 2; }
@@ -594,7 +628,7 @@ int main(int argc, char **argv) {
   fclose(bytes_file);
   printf("bin_gen: seed %s, %d cases, %d operations, %ld bytes\n", argv[1], case_id, nops, total_bytes);
   printf("bin_gen: %d aligned cases, %ld aligned operations, %ld at range 256 already, %ld longer than 16 bins, "
-         "%ld with ivlOffset of 256 or more\n", case_id - plain_cases, aligned_ops, repeated_aligns,
+         "%ld with ivlOffset of 256 or more\n", align_cases, aligned_ops, repeated_aligns,
          long_aligns, damaged_aligns);
   return 0;
 }

@@ -13,6 +13,9 @@ module tb_bin;
   localparam int KIND_ALIGN_FIRST = 9;
   localparam int KIND_ALIGN_PERF = 10;
   localparam int KIND_ALIGN_STARVED = 12;
+  localparam int KIND_COLD_RESET = 14;
+  localparam int KIND_COLD_LOAD = 15;
+  localparam int NUM_CTX = `NEL_CTX_COUNT;
   localparam int NUM_PERF = 3;
   localparam int NUM_RESETS = 4;
   localparam int STARVED_GAP = 85;
@@ -34,6 +37,8 @@ module tb_bin;
   logic        op_align   [  MAX_OPS];
   logic        alt_align  [  MAX_OPS];
   logic        save_after [  MAX_OPS];
+  logic        wpp_stale  [  MAX_OPS];
+  logic        dep_stale  [  MAX_OPS];
   int          case_kind  [MAX_CASES];
   int          case_op    [MAX_CASES];
   int          case_byte  [MAX_CASES];
@@ -47,6 +52,7 @@ module tb_bin;
   int          byte_case  [MAX_BYTES];
   int          nops;
   int          plain_ops;
+  int          cold_ops;
   int          nbytes;
   int          ncases;
 
@@ -151,6 +157,8 @@ module tb_bin;
   int     failed = 0;
   int     errors_seen = 0;
   int     resets_done = 0;
+  int     cold_resets = 0;
+  logic   cold_deposit = 1'b0;
   int     reset_at             [NUM_RESETS];
   int     reset_hold = 0;
   logic   perf_now;
@@ -197,6 +205,14 @@ module tb_bin;
     c = op_case[k] + 1;
     while (c < ncases && case_byte[c] < 0) c++;
     return (c < ncases) ? case_byte[c] : nbytes;
+  endfunction
+
+  // Tell whether the core may be reset at operation k, so that no later load meets a set
+  // that the reset cleared and the generator still holds
+  function automatic logic reset_keeps_sets(int k);
+    int r;
+    r = next_case_op(k);
+    return (r >= nops) || (!wpp_stale[r] && !dep_stale[r]);
   endfunction
 
   // Load the generator output
@@ -268,8 +284,10 @@ module tb_bin;
 
     // Count the bins that each case decodes, a faulting terminate bin of 1 included
     plain_ops = nops;
+    cold_ops  = nops;
     for (int k = nops - 1; k >= 0; k--) begin
       if (case_kind[op_case[k]] >= KIND_ALIGN_FIRST) plain_ops = k;
+      if (case_kind[op_case[k]] >= KIND_COLD_RESET) cold_ops = k;
     end
     for (int k = 0; k < nops; k++) begin
       if (op_err[k] == 0) begin
@@ -284,6 +302,20 @@ module tb_bin;
     for (int k = nops - 1; k >= 0; k--) begin
       save_after[k] = (op_kind[k] == `NEL_OP_WPP_SAVE) || (op_kind[k] == `NEL_OP_DEP_SAVE)
           || ((k + 1 < nops) && (op_case[k+1] == op_case[k]) && save_after[k+1]);
+    end
+
+    // Mark the operations from which a load of a set comes before any save of it; the cold
+    // reset clears both sets, as the generator expects
+    for (int k = nops - 1; k >= 0; k--) begin
+      if (case_kind[op_case[k]] == KIND_COLD_RESET) begin
+        wpp_stale[k] = 1'b0;
+        dep_stale[k] = 1'b0;
+      end else begin
+        wpp_stale[k] = (op_kind[k] == `NEL_OP_WPP_LOAD)
+            || ((op_kind[k] != `NEL_OP_WPP_SAVE) && (k + 1 < nops) && wpp_stale[k+1]);
+        dep_stale[k] = (op_kind[k] == `NEL_OP_DEP_LOAD)
+            || ((op_kind[k] != `NEL_OP_DEP_SAVE) && (k + 1 < nops) && dep_stale[k+1]);
+      end
     end
     fd = $fopen("bytes.txt", "r");
     if (fd == 0) $fatal(1, "tb_bin: cannot open bytes.txt");
@@ -409,13 +441,14 @@ module tb_bin;
       );
   endtask
 
-  // Skip the rest of the current case after an abort or a reset
+  // Skip the rest of the current case after an abort or a reset. The cold reset case holds no
+  // bytes, so the bytes taken while it ran belong to the next case and are offered again.
   task automatic skip_case();
     int k;
     k = (cur >= 0) ? cur : nxt;
     if (k >= nops) k = nops - 1;
     nxt <= next_case_op(k);
-    if (bp < next_case_byte(k)) bp <= next_case_byte(k);
+    if (bp < next_case_byte(k) || case_kind[op_case[k]] == KIND_COLD_RESET) bp <= next_case_byte(k);
     cur <= -1;
     grp_bins <= 0;
   endtask
@@ -434,12 +467,21 @@ module tb_bin;
       if (reset_hold == 1) skip_case();
     end
     if (!rst_n) begin
-      abort <= 1'b0;
-      gap   <= 1'b0;
+      abort        <= 1'b0;
+      gap          <= 1'b0;
+      cold_deposit <= 1'b0;
+    end else if (cur >= 0 && case_kind[op_case[cur]] == KIND_COLD_RESET) begin
+      // Reset for three cycles with power-up values in the saved sets, then resume at the
+      // loads of the next case
+      reset_hold              <= 3;
+      cold_deposit            <= 1'b1;
+      cold_resets             <= cold_resets + 1;
+      case_skip[op_case[cur]] <= 1'b1;
     end else if (resets_done < NUM_RESETS && cur >= 0 && cur >= reset_at[resets_done] && !perf_now
-                 && op_err[cur] == 0 && !save_after[cur]) begin
+                 && op_err[cur] == 0 && !save_after[cur] && case_kind[op_case[cur]] < KIND_COLD_RESET
+                 && reset_keeps_sets(cur)) begin
       // Reset under traffic for one cycle or three, then resume at the next case; the skipped
-      // part holds no save
+      // part holds no save, and no later load precedes a save of its set
       reset_hold              <= (resets_done % 2 == 0) ? 1 : 3;
       resets_done             <= resets_done + 1;
       case_skip[op_case[cur]] <= 1'b1;
@@ -689,6 +731,18 @@ module tb_bin;
     else if (init_now) known_work <= 4'hF;
     else if (stat_wr_en) known_work[stat_wr_idx] <= 1'b1;
 
+    // Clear the saved counters at reset, over a save in the same cycle. A load that S2 holds
+    // at the cold reset copies the power-up values, which the model does not know.
+    if (!rst_n) begin
+      for (int i = 0; i < 4; i++) begin
+        model_wpp[i] <= 6'd0;
+        model_dep[i] <= 6'd0;
+      end
+      known_wpp <= 4'hF;
+      known_dep <= 4'hF;
+      if (cold_deposit) known_work <= 4'h0;
+    end
+
     // Follow the load phase and the INIT run of S2
     if (!rst_n || abort) begin
       load_phase <= 1'b0;
@@ -708,11 +762,110 @@ module tb_bin;
     else wr_value_next <= 6'($urandom_range(0, STAT_MAX));
   end
 
+  // Give the saved sets power-up values while the cold reset is asserted: counters above the
+  // bound, and context states drawn at random with one of pStateIdx 63 in each set
+  always @(negedge clk) begin
+    if (cold_deposit) begin
+      for (int i = 0; i < NUM_CTX; i++) begin
+        dut.u_ctx.wpp_reg[i] = 7'($urandom);
+        dut.u_ctx.dep_reg[i] = 7'($urandom);
+      end
+      dut.u_ctx.wpp_reg[$urandom_range(0, NUM_CTX-1)] = {1'($urandom), 6'd63};
+      dut.u_ctx.dep_reg[$urandom_range(0, NUM_CTX-1)] = {1'($urandom), 6'd63};
+      for (int i = 0; i < 4; i++) begin
+        dut.u_ctx.stat_wpp_reg[i] = 6'($urandom_range(STAT_MAX + 1, 63));
+        dut.u_ctx.stat_dep_reg[i] = 6'($urandom_range(STAT_MAX + 1, 63));
+      end
+    end
+  end
+
+  // Saved context sets: reset clears both to state 0, a save copies the working set, and
+  // the working set must hold the saved set exactly after a load
+  logic [6:0] model_ctx_wpp[NUM_CTX];
+  logic [6:0] model_ctx_dep[NUM_CTX];
+  logic [6:0] ctx_expect   [NUM_CTX];
+  logic       ctx_check = 1'b0;
+  int         ctx_check_kind = 0;
+  logic       saved_wpp = 1'b0;
+  logic       saved_dep = 1'b0;
+  logic       cold_check = 1'b0;
+  int         ctx_errors = 0;
+  int         ctx_passed = 0;
+  int         loads_after_save[2] = '{0, 0};
+  int         loads_after_reset[2] = '{0, 0};
+  int         cold_passed[2] = '{0, 0};
+
+  always @(posedge clk) begin
+    int   wrong;
+    logic stat_zero;
+
+    // Compare the working contexts one cycle after a load, and the counters after a load that
+    // no save preceded since reset
+    if (ctx_check) begin
+      wrong = 0;
+      for (int i = 0; i < NUM_CTX; i++) begin
+        if (dut.u_ctx.ctx_reg[i] !== ctx_expect[i]) begin
+          if (wrong == 0)
+            fail($sformatf("context %0d holds state 0x%02x after %s, expected 0x%02x", i,
+                           dut.u_ctx.ctx_reg[i], COPY_NAMES[ctx_check_kind], ctx_expect[i]));
+          wrong++;
+        end
+      end
+      ctx_errors <= ctx_errors + wrong;
+      if (wrong == 0) ctx_passed <= ctx_passed + 1;
+      stat_zero = (stat_coeff === 24'd0);
+      if (cold_check && !stat_zero)
+        fail($sformatf("StatCoeff 0x%06x after %s with no save since reset, expected 0", stat_coeff,
+                       COPY_NAMES[ctx_check_kind]));
+      if (cold_check && stat_zero && wrong == 0)
+        cold_passed[ctx_check_kind/2] <= cold_passed[ctx_check_kind/2] + 1;
+    end
+    ctx_check  <= 1'b0;
+    cold_check <= 1'b0;
+
+    // Follow the saves and loads, then reset; a load that S2 holds at the cold reset copies
+    // power-up values and is not checked
+    if (copy_now && !cold_deposit) begin
+      case (s2_op)
+        `NEL_OP_WPP_SAVE: begin
+          for (int i = 0; i < NUM_CTX; i++) model_ctx_wpp[i] <= dut.u_ctx.ctx_reg[i];
+          saved_wpp <= 1'b1;
+        end
+        `NEL_OP_DEP_SAVE: begin
+          for (int i = 0; i < NUM_CTX; i++) model_ctx_dep[i] <= dut.u_ctx.ctx_reg[i];
+          saved_dep <= 1'b1;
+        end
+        `NEL_OP_WPP_LOAD: begin
+          ctx_expect <= model_ctx_wpp;
+          cold_check <= !saved_wpp;
+          if (saved_wpp) loads_after_save[0] <= loads_after_save[0] + 1;
+          else loads_after_reset[0] <= loads_after_reset[0] + 1;
+        end
+        default: begin
+          ctx_expect <= model_ctx_dep;
+          cold_check <= !saved_dep;
+          if (saved_dep) loads_after_save[1] <= loads_after_save[1] + 1;
+          else loads_after_reset[1] <= loads_after_reset[1] + 1;
+        end
+      endcase
+      ctx_check      <= (s2_op == `NEL_OP_WPP_LOAD) || (s2_op == `NEL_OP_DEP_LOAD);
+      ctx_check_kind <= copy_kind;
+    end
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_CTX; i++) begin
+        model_ctx_wpp[i] <= 7'd0;
+        model_ctx_dep[i] <= 7'd0;
+      end
+      saved_wpp <= 1'b0;
+      saved_dep <= 1'b0;
+    end
+  end
+
   // Run until every case is done
   initial begin
     #0;
     for (int r = 0; r < 3; r++) reset_at[r] = $urandom_range(plain_ops / 4, plain_ops - 2) + r;
-    reset_at[3] = (plain_ops + 2 < nops) ? $urandom_range(plain_ops, nops - 2) : nops;
+    reset_at[3] = (plain_ops + 2 < cold_ops) ? $urandom_range(plain_ops, cold_ops - 2) : nops;
     wait (cycle > 10);
     while ((cur >= 0 || nxt < nops) && cycle < 64'd5000000) begin
       @(posedge clk);
@@ -740,6 +893,19 @@ module tb_bin;
     end
     $display("tb_bin: %0d expected errors seen, %0d resets under traffic", errors_seen,
              resets_done);
+
+    // Require both loads right after a reset with power-up values, and loads after saves
+    $display("tb_bin: %0d resets with power-up values in the saved sets", cold_resets);
+    for (int k = 0; k < 2; k++) begin
+      $display(
+          "tb_bin: %s: %0d loads with no save since reset, %0d of them gave state 0 and counters 0, %0d loads after a save",
+          COPY_NAMES[2*k+1], loads_after_reset[k], cold_passed[k], loads_after_save[k]);
+      if (loads_after_reset[k] == 0) fail($sformatf("no %s with no save since reset", COPY_NAMES[2*k+1]));
+      if (loads_after_save[k] == 0) fail($sformatf("no %s after a save", COPY_NAMES[2*k+1]));
+    end
+    if (cold_resets == 0) fail("no reset with power-up values in the saved sets");
+    $display("tb_bin: %0d loads gave the saved contexts, %0d context states differed", ctx_passed,
+             ctx_errors);
 
     // Require every counter case to have been reached
     $display(
@@ -786,7 +952,7 @@ module tb_bin;
         align_repeat, align_starved, align_long);
     $display("tb_bin: %0d ALIGN_OFFSET errors", align_errors);
     $display("tb_bin: %0d unaligned bypass groups right after a regular bin", plain_first);
-    if (plain_ops < nops) begin
+    if (plain_ops < cold_ops) begin
       if (align_first_four == 0) fail("no aligned group resolved 4 bins right after a regular bin");
       if (align_repeat == 0) fail("no alignment at range 256");
       if (align_starved == 0) fail("no aligned cycle short of bits");
@@ -794,7 +960,7 @@ module tb_bin;
       if (align_errors == 0) fail("no ALIGN_OFFSET error");
     end
     if (plain_first == 0) fail("no unaligned bypass group right after a regular bin");
-    passed += stat_passed + align_checks + plain_first;
+    passed += stat_passed + align_checks + plain_first + ctx_passed + cold_passed[0] + cold_passed[1];
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_bin: failures");
     $finish;
