@@ -721,8 +721,15 @@ write per cycle from ``nel_res`` on ``stat_wr_en``, ``stat_wr_idx[1:0]``
 and ``stat_wr_value[5:0]``. A write never meets ``INIT`` or a copy, because
 both happen only while ``nel_ctu`` owns S1 between transform blocks, and
 the bound checker asserts it. The counters are kept whatever the picture's
-flag, and are read only under it. Like the contexts, they are not reset,
-because ``INIT`` sets them before any read.
+flag, and are read only under it.
+
+The working set has no reset, because ``INIT`` or a load writes it before
+any read. The wavefront and dependent-segment sets are reset to context
+state 0 (``pStateIdx`` 0, ``valMps`` 0) and counters of 0. A load of a set
+that no save has written since reset, which a lost slice segment can cause,
+therefore gives every context state 0 and every counter 0. The bound
+checker asserts that every load leaves the working counters at 56 or less
+and every working context at ``pStateIdx`` 62 or less.
 
 The counter outputs are registered, one cycle after their
 event. A syntax or residual error reaches the sequencer one cycle after the

@@ -214,6 +214,18 @@ one cycle. Before the two rules, those tests fired ``a_sps_held``,
 nine handshake and hold assertions of other units in the simulator
 alone.
 
+The unit test of ``nel_bin`` (``make test_bin``) ends with a reset during
+which the testbench writes power-up values into both saved sets of
+``nel_ctx``: counters of 57 to 63, and random context states with one of
+``pStateIdx`` 63 in each set. It then loads both sets with no save before,
+requires every working counter and context state to read 0, decodes from
+those states, and saves and loads both sets again. Every load is compared
+with the set that the last save or reset left. Resets under traffic are
+placed only where no later load comes before a save of its set, because the
+generator does not see them. Run against a copy of ``nel_ctx`` whose saved
+sets have no reset, the test fails in the simulator and in Verilator, on its
+own checks and on ``a_stat_load_max`` and ``a_state_load_max``.
+
 ``a_no_late_candidate`` of the residual checker asserts that the candidates
 of ``nel_res`` do not depend on the late inputs (``s2_bin``,
 ``s2_byp_bits`` and ``s2_byp_n``). The candidates may change only in a time
