@@ -42,7 +42,7 @@ port buffers), not a routed figure.
 Layout
 ======
 
-The small build holds about 200,000 cells, far past the 40,000 at which a
+The small build holds about 190,000 cells, far past the 40,000 at which a
 block is laid out whole, so ``make pnr`` lays it out unit by unit. Every unit
 uses one config (``syn/config.mk``, with the unit in ``NEL_UNIT``) and one
 set of constraints (``syn/nel.sdc``), which ``make synth`` also reads beneath
@@ -170,7 +170,7 @@ clock.
 Results
 =======
 
-Every figure below holds for the RTL of revision ``002a580`` unless its
+Every figure below holds for the RTL of revision ``9fe8dd1`` unless its
 row names another revision. Slack is in ps and
 area in um2. Cells are standard cells. The layout counts include the tap
 cells and leave out the fill cells. The layout area includes the macros,
@@ -190,38 +190,29 @@ Full design
      - slack at 450 MHz
    * - ``make synth``
      - ``nel_top_large``
-     - 511,041
-     - 117,860.9
-     - 47
-     - 80
+     - 510,776
+     - 117,928.3
+     - 11
+     - 44
    * - ``make gate_netlist``
      - ``nel_top_small``
-     - 189,511
-     - 71,179.8
-     - 12
-     - 45
+     - 188,228
+     - 71,102.1
+     - 7
+     - 40
 
-The small build meets 450 MHz with 12 ps beyond the 33 ps asked. Its latest
-path runs in the coding tree, from the CTB size register
-(``u_ctu.log2_ctb_reg``) to the record builder (``u_ctu.u_rec.open_reg``).
+The small build meets 450 MHz with 7 ps beyond the 33 ps asked. Its latest
+path runs in the header path, from the state register of the SPS parser
+(``u_hdr.u_ps.u_sps.state_reg``) to the write data of the SPS store's RAM
+macro (``u_hdr.u_ps.u_sps_ram``).
 
-The large build meets 450 MHz with 47 ps beyond the 33 ps asked. Its latest
-path is one of the bin loop. It runs from the residual unit's
-significance scan (``u_res.u_sig.nxt_y_reg``) through the context index and
-read to the context state register of S2 (``u_bin.s2_state_reg``). Up to
-revision ``c2f1d16`` the large build missed the 33 ps by 32 ps on a path
-from the byte feed's bit offset (``u_bin.u_feed.off_reg``) through the
-bypass decision and the owners' bypass count back into the byte feed's
-window bytes. Revision ``002a580`` shortened that loop in ``nel_ade``: each
-comparison with a range multiple is split at the four window bits, the
-bypass bits and remainders come from one-hot codes of the comparisons rather
-than a chain of selects, the one-bin step is built for both values of the
-window bit, and the owners' bypass count is the last select of the take and
-of the next offset. The registers, their next states and the outputs are
-the same in every cycle. The estimate of either build moves by some tens of
-ps when any RTL changes, because synthesis draws its cells anew, so a figure
-holds for its own revision only. The margin of the bin loop is measured
-apart (below).
+The large build meets 450 MHz with 11 ps beyond the 33 ps asked. Its latest
+path runs in the record writer of the residual unit, from the bank that it
+reads (``u_res.u_rec.rbank_reg``) to the range check of the bank read in the
+next cycle (``u_res.u_rec.range_bad_reg``). The estimate of either build
+moves by some tens of ps when any RTL changes, because synthesis draws its
+cells anew, so a figure holds for its own revision only. The margin of the
+bin loop is measured apart (below).
 
 Bin loop
 --------
@@ -309,7 +300,7 @@ below the estimate. The lines tell which paths from the decoder are the
 deepest, not how much they keep. ``make synth`` times its written netlist
 again for them.
 
-The first row below was measured on ``002a580``. The second comes from
+The first row below was measured on ``9fe8dd1``. The second comes from
 release 1.0, when ``make synth_paths`` asked for the S2 margin alone, and
 was not repeated.
 
@@ -324,13 +315,13 @@ was not repeated.
      - area
      - slack (estimate)
    * - ``make synth_paths``
-     - ``002a580``
+     - ``9fe8dd1``
      - S2 registers of the large build (92) and the decided-bin group
-       (16,668 bits)
+       (17,184 bits)
      - 100 and 100
-     - 530,390
-     - 119,296.6
-     - 95
+     - 529,326
+     - 119,279.9
+     - 42
    * - ``make synth_paths PATHS_MARGIN=400``, S2 registers alone
      - ``18d1599``
      - S2 registers of the large build (88)
@@ -339,17 +330,18 @@ was not repeated.
      - 116,079.6
      - 55
 
-The run meets the clock with both margins asked and 95 ps to spare, so
+The run meets the clock with both margins asked and 42 ps to spare, so
 every path into the S2 registers, and every path from the decoder's
 registers into an owner register, has at least 100 ps to spare at 450 MHz
-by the estimate, 195 ps on the latest path. Its latest path runs from the byte feed's bit offset
-(``u_bin.u_feed.off_reg``) to the residual unit's suffix lengths
-(``u_res.u_byp.u_suffix.length_at``), in the decided-bin group.
+by the estimate, 142 ps on the latest path. Its latest path runs from the
+log2 size of the coding tree's current quadtree node
+(``u_ctu.u_ctl.q_log2_reg``) to the context state register of S2
+(``u_bin.s2_state_reg``), in the S2 group.
 The S2 group holds the ``s2_align_reg`` of each engine beside the registers
 of release 1.0.
 
-The decided-bin group holds 229 registers and 16,668 bits for the four
-engines, 4,167 bits of each engine. The wide record and syntax storage of
+The decided-bin group holds 231 registers and 17,184 bits for the four
+engines, 4,296 bits of each engine. The wide record and syntax storage of
 the coding tree and the residual record banks is not in it (the PU words,
 the record queue words, the intra modes, the SAO fields and the bank
 levels), because it takes the bin a cycle later. The registers in it are
@@ -358,11 +350,11 @@ or which carry the bin for one cycle. The prediction unit keeps the leading
 and suffix bits of a motion vector difference in ``abs_lead_reg`` and
 ``abs_suffix_reg``, which are in the group, and forms the magnitude from
 them a cycle later in ``late_abs_reg``, which is not. The line buffer of
-the coding tree in flip-flops (``u_nbr.u_line``) is in it, and so are the
-other registers that the fire of S2 enables. The fire depends on the
-decision of a terminate bin and, near the end of the slice data, on the
-shift of a regular bin, so the group reaches beyond the storage that takes
-the bin itself. Every path into the group keeps the 100 ps asked.
+the coding tree in flip-flops (``u_nbr.u_line``) is in it, with its valid
+bits (``u_nbr.lb_valid_reg``), and so are the other registers that the fire
+of S2 enables. The fire depends on the decision of a terminate bin and,
+near the end of the slice data, on the shift of a regular bin, so the group
+reaches beyond the storage that takes the bin itself. Every path into the group keeps the 100 ps asked.
 
 .. list-table::
    :header-rows: 1
@@ -380,8 +372,8 @@ the bin itself. Every path into the group keeps the 100 ps asked.
      - 3
      - 5
    * - ``u_ctu.u_nbr``
-     - 6
-     - 51
+     - 8
+     - 180
    * - ``u_ctu.u_nbr.u_line``
      - 2
      - 3,096
@@ -424,19 +416,19 @@ the bin itself. Every path into the group keeps the 100 ps asked.
 
 The summaries of ``make synth`` and ``make synth_paths`` list the three
 paths from the decoder's registers that synthesis times as the deepest. On
-``002a580`` they end in the residual unit's bypass decoder. Those of ``make
-synth`` start at the decoder's offset register (``u_ade.offset_reg``) and
-end in the prefix count of the level decoder
-(``u_res.u_byp.u_level.level_prefix_reg``), about -676 to -721 ps. Those of
-``make synth_paths`` start at the byte feed's offset register and end in
-the suffix lengths (``u_res.u_byp.u_suffix.length_at``) and the Rice
-parameter (``u_res.u_byp.rice_reg``), about -831 to -860 ps. Their
+``9fe8dd1`` they end in the residual unit's bypass decoder. Those of ``make
+synth`` start at the byte feed's offset register (``u_bin.u_feed.off_reg``)
+and end in the prefix count of the level decoder
+(``u_res.u_byp.u_level.level_prefix_reg``), about -974 to -997 ps. Those of
+``make synth_paths`` start at the decoder's offset register
+(``u_ade.offset_reg``) and end in the suffix lengths
+(``u_res.u_byp.u_suffix.length_at``), about -644 to -679 ps. Their
 slack by path comes from ideal clocks and no repair of large fan-outs and
 says nothing of the margin they keep. Layout gives the figures instead. The
 corner timing of ``make pnr`` reports the three worst setup paths from the
 decoder's range, offset and multiple registers and the byte feed's offset
 register at the WC corner of the routed unit. The rows below come from the
-layouts of ``002a580``:
+layouts of ``9fe8dd1``:
 
 .. list-table::
    :header-rows: 1
@@ -447,25 +439,24 @@ layouts of ``002a580``:
      - WC setup slack
    * - ``nel_eng``
      - ``u_bin.u_feed.off_reg[2]``
-     - ``u_ctu.u_rec.count_reg[3]``
-     - 239.3
+     - ``u_res.u_byp.u_level.level_prefix_reg[5]``
+     - 255.3
    * - ``nel_eng``
      - ``u_bin.u_feed.off_reg[2]``
-     - ``u_res.u_byp.u_suffix.length_at[3][3]``
-     - 248.2
+     - ``u_res.u_byp.u_level.level_prefix_reg[0]``
+     - 263.9
    * - ``nel_eng``
      - ``u_bin.u_feed.off_reg[2]``
-     - ``u_ctu.u_rec.count_reg[2]``
-     - 249.9
+     - ``u_res.u_byp.u_level.level_prefix_reg[4]``
+     - 272.5
    * - ``nel_bin``
      - ``u_feed.off_reg[2]``
      - ``s2_byp_bits[0]`` (port)
-     - 427.9
+     - 432.1
 
-The three of the routed engine end in the word count of the coding tree's
-record queue and in the residual unit's suffix lengths. The path of
-``nel_bin`` ends at a port, whose output delay carries the 200 ps insertion
-delay.
+The three of the routed engine end in the prefix count of the residual
+unit's level decoder. The path of ``nel_bin`` ends at a port, whose output
+delay carries the 200 ps insertion delay.
 
 With 400 ps asked of the S2 registers at release 1.0, the latest paths of
 the large build all ended in the S2 state register, and their slack at the
@@ -505,7 +496,7 @@ index and the context read (S1).
 Layout units
 ------------
 
-Every row comes from one run of ``make pnr`` on revision ``002a580``, with
+Every row comes from one run of ``make pnr`` on revision ``9fe8dd1``, with
 every check listed under Layout, and every unit passes. The routed design
 rule check and the wiring check of the final layout found no fault in any
 unit, no unit has a timing exception, and every unit is timed on the one
@@ -514,10 +505,10 @@ clock at 2,222 ps.
 Every unit was laid out with the insertion delay in the port delays, the
 flow's own hold repair alone, and ``nel_res`` at ``TAIL_OVERLAP`` 1. The
 worst WC setup path of ``nel_csr``, ``nel_fetch``, ``nel_sched`` and
-``nel_res`` starts at an input, that of
-``nel_nal``, ``nel_bin`` and ``nel_ctu`` ends at an output, and that of
-``nel_out``, ``nel_hdr`` and ``nel_eng`` runs between registers. A unit's
-figure moves by some tens of ps from one layout to the next.
+``nel_res`` starts at an input, that of ``nel_nal``, ``nel_bin`` and
+``nel_eng`` ends at an output, that of ``nel_ctu`` runs from an input to an
+output, and that of ``nel_out`` and ``nel_hdr`` runs between registers. A
+unit's figure moves by some tens of ps from one layout to the next.
 
 The layout repairs hold to 10 ps after the clock tree and after global
 routing (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because detailed
@@ -541,7 +532,7 @@ below 10 ps therefore still passes.
      - equivalence
      - result
    * - ``nel_csr``
-     - ``002a580``
+     - ``9fe8dd1``
      - 9,017
      - 8
      - 1,854.6
@@ -554,7 +545,7 @@ below 10 ps therefore still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_fetch``
-     - ``002a580``
+     - ``9fe8dd1``
      - 19,740
      - 4
      - 3,514.0
@@ -567,20 +558,20 @@ below 10 ps therefore still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_bin``
-     - ``002a580``
-     - 19,934
+     - ``9fe8dd1``
+     - 20,761
      - 0
-     - 2,793.3
-     - 387.8
-     - 54.3
-     - 682.5
-     - 12.8
+     - 2,821.0
+     - 374.7
+     - 50.4
+     - 690.2
+     - 11.4
      - 0
      - 0
      - equivalent, x as don't-care
      - passed
    * - ``nel_sched``
-     - ``002a580``
+     - ``9fe8dd1``
      - 10,693
      - 0
      - 1,363.0
@@ -593,7 +584,7 @@ below 10 ps therefore still passes.
      - equivalent, x free
      - passed
    * - ``nel_nal``
-     - ``002a580``
+     - ``9fe8dd1``
      - 22,692
      - 0
      - 3,063.8
@@ -606,7 +597,7 @@ below 10 ps therefore still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_res``
-     - ``002a580``
+     - ``9fe8dd1``
      - 19,757
      - 0
      - 2,224.2
@@ -619,20 +610,20 @@ below 10 ps therefore still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_ctu``
-     - ``002a580``
-     - 24,282
+     - ``9fe8dd1``
+     - 24,681
      - 0
-     - 3,126.2
-     - 176.4
-     - 50.4
-     - 548.8
-     - 6.8
+     - 3,162.9
+     - 130.2
+     - 45.9
+     - 521.4
+     - 9.5
      - 0
      - 0
      - equivalent, x as don't-care
      - passed
    * - ``nel_hdr``
-     - ``002a580``
+     - ``9fe8dd1``
      - 59,789
      - 33
      - 51,369.1
@@ -645,7 +636,7 @@ below 10 ps therefore still passes.
      - equivalent, x as don't-care
      - passed
    * - ``nel_out``
-     - ``002a580``
+     - ``9fe8dd1``
      - 45,648
      - 0
      - 6,430.7
@@ -658,14 +649,14 @@ below 10 ps therefore still passes.
      - equivalent, x free
      - passed
    * - ``nel_eng``
-     - ``002a580``
-     - 92,031
+     - ``9fe8dd1``
+     - 91,614
      - 2
-     - 12,201.8
-     - 224.5
-     - 40.2
-     - 714.2
-     - 0.3
+     - 12,238.9
+     - 204.7
+     - 46.1
+     - 695.2
+     - 3.3
      - 0
      - 0
      - equivalent, x as don't-care
@@ -675,7 +666,7 @@ Gate level
 ----------
 
 The simulations below ran on the netlist of ``make gate_netlist`` (Full
-design) of revision ``002a580``.
+design) of revision ``9fe8dd1``.
 
 .. list-table::
    :header-rows: 1
