@@ -82,7 +82,7 @@ otherwise.
      - The S1 index logic plus a 154-entry read, and the first bypass cycle's range multiples, each approach the whole period at the slow corner.
      - medium
      - S1 starts from registered state and ends at the context read, with the ``rangeTabLps`` lookup in S2. S2 resolves the regular bin for all four range quarters before selecting one, and the first cycle of a bypass group after a range change decodes one bin by a single comparison while the multiples are registered.
-     - ``make gate_netlist`` on the small build, which meets 2,222 ps with the 33 ps of margin asked, ``make synth`` on the large build, which meets 2,222 ps with 47 ps beyond the 33 ps asked, ``make synth_paths``, which meets it with 100 ps asked on every path into the S2 registers and from the decoder into the owners, and ``make pnr`` on every layout unit at both corners (``doc/signoff.rst``).
+     - ``make gate_netlist`` on the small build, which meets 2,222 ps with the 33 ps of margin asked, ``make synth`` on the large build, which meets 2,222 ps with 11 ps beyond the 33 ps asked, ``make synth_paths``, which meets it with 100 ps asked on every path into the S2 registers and from the decoder into the owners, and ``make pnr`` on every layout unit at both corners (``doc/signoff.rst``).
    * - 14
      - A flipped bit desynchronizes the decoder at CTU 10 of 100, every value stays legal until CTU 60, and CTUs 10 to 59 have good CTU end records.
      - high
