@@ -399,6 +399,8 @@ typedef struct {
     /* damage: segment index plus one whose first aligned group starts at an offset of 256 or
        more */
     int align_offset;
+    /* every coded block flag 0 in intra pictures, so no transform block is coded */
+    int no_residual;
 } encp_t;
 
 /* Rare syntax seen by the slice data walker, for cover points */

@@ -734,7 +734,7 @@ int enc_stream(const encp_t *params, bytes_t *out)
         p.pcm_bits_luma > p.bitdepth || p.pcm_bits_chroma > chroma_bitdepth(&p) ||
         p.chroma < 0 || p.chroma > 3 || p.bitdepth < 8 || p.bitdepth > 16 ||
         chroma_bitdepth(&p) < 8 || chroma_bitdepth(&p) > 16 ||
-        (p.separate_planes && p.chroma != 3) ||
+        (p.separate_planes && p.chroma != 3) || (p.no_residual && p.inter) ||
         (p.ts_max_log2 && (p.ts_max_log2 < 2 || p.ts_max_log2 > 7))) {
         free(s);
         free(q);

@@ -330,6 +330,8 @@ static int cmd_encode(int argc, char **argv)
             p.large_levels = atoi(v), i++;
         else if (!strcmp(a, "--separate-planes"))
             p.separate_planes = 1;
+        else if (!strcmp(a, "--no-residual"))
+            p.no_residual = 1;
         else if (!strcmp(a, "--qp-delta-value"))
             p.qp_delta_over = atoi(v), i++;
         else if (!strcmp(a, "--trace-out") && i + 1 < argc)

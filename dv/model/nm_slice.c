@@ -384,6 +384,12 @@ static int PCT(pic_t *P, int pct)
     return P->enc ? rng_pct(P->rng, pct) : 0;
 }
 
+/* Share of coded block flags set, none when the encoder codes no residual */
+static int cbf_pct(pic_t *P, int pct)
+{
+    return P->ep && P->ep->no_residual ? 0 : pct;
+}
+
 /* Picture geometry */
 pic_t *pic_new(const sps_t *s, const pps_t *p)
 {
@@ -1243,9 +1249,9 @@ static void transform_tree(pic_t *P, cu_t *cu, int x0, int y0, int xb, int yb, i
     if (log2 > 2 || cf == 3) {
         for (c = 0; c < 2; c++) {
             if (depth == 0 || parent[c][0]) {
-                cbf[c][0] = bin_reg(P, cbf_chroma_ctx(depth), PCT(P, 40));
+                cbf[c][0] = bin_reg(P, cbf_chroma_ctx(depth), PCT(P, cbf_pct(P, 40)));
                 if (cf == 2 && (!split || log2 == 3))
-                    cbf[c][1] = bin_reg(P, cbf_chroma_ctx(depth), PCT(P, 40));
+                    cbf[c][1] = bin_reg(P, cbf_chroma_ctx(depth), PCT(P, cbf_pct(P, 40)));
             }
         }
     } else if (depth > 0) {
@@ -1260,7 +1266,7 @@ static void transform_tree(pic_t *P, cu_t *cu, int x0, int y0, int xb, int yb, i
         return;
     }
     if (cu->intra || depth != 0 || cbf[0][0] || cbf[1][0] || cbf[0][1] || cbf[1][1])
-        cbf_l = bin_reg(P, CTX_CBF_LUMA + (depth == 0 ? 1 : 0), PCT(P, 60));
+        cbf_l = bin_reg(P, CTX_CBF_LUMA + (depth == 0 ? 1 : 0), PCT(P, cbf_pct(P, 60)));
     transform_unit(P, cu, x0, y0, xb, yb, log2, blk, cbf_l, cbf);
 }
 
