@@ -73,10 +73,17 @@ module nel_bin_chk (
   logic [6:0] shadow_wpp [NUM_CTX];
   logic [6:0] shadow_dep [NUM_CTX];
 
+  // Clear the saved sets with the block's reset, as the context store does, so that a load that
+  // no save preceded gives states of 0
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_CTX; i++) begin
-      if (copy_en && copy_op == `NEL_OP_WPP_SAVE) shadow_wpp[i] <= shadow_work[i];
-      if (copy_en && copy_op == `NEL_OP_DEP_SAVE) shadow_dep[i] <= shadow_work[i];
+      if (!rst_n) begin
+        shadow_wpp[i] <= 7'd0;
+        shadow_dep[i] <= 7'd0;
+      end else begin
+        if (copy_en && copy_op == `NEL_OP_WPP_SAVE) shadow_wpp[i] <= shadow_work[i];
+        if (copy_en && copy_op == `NEL_OP_DEP_SAVE) shadow_dep[i] <= shadow_work[i];
+      end
       if (copy_en && copy_op == `NEL_OP_WPP_LOAD) shadow_work[i] <= shadow_wpp[i];
       if (copy_en && copy_op == `NEL_OP_DEP_LOAD) shadow_work[i] <= shadow_dep[i];
       if (ini_wr_en && int'(ini_wr_grp) == i / 8) shadow_work[i] <= ini_wr_states[7*(i%8)+:7];
