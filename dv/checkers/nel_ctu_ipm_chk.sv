@@ -29,19 +29,24 @@ module nel_ctu_ipm_chk (
     format_held_reg <= chroma_format;
   end
 
+  // Note the first reset, which a two-state run with random initial values reaches with random
+  // registers
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // Both checks hold in reset cycles too, because a reset cycle in the chroma step still writes
-  // the chroma modes. Case equality keeps them quiet before the first reset.
+  // the chroma modes. Case equality and the reset flag keep them quiet before the first reset.
 
   // The parent holds the CU geometry while the chroma modes are taken
   a_geometry_held :
   assert property (@(posedge clk)
-      chroma_held_reg !== 1'b1 || state_reg !== ST_CHROMA ||
+      !reset_seen || chroma_held_reg !== 1'b1 || state_reg !== ST_CHROMA ||
       (cu_nxn === nxn_held_reg && chroma_format === format_held_reg));
 
   // Only a split 4:4:4 CU counts chroma partitions past the first
   a_chroma_single :
   assert property (@(posedge clk)
-      state_reg !== ST_CHROMA || pu_reg === 2'd0 || chroma_split === 1'b1);
+      !reset_seen || state_reg !== ST_CHROMA || pu_reg === 2'd0 || chroma_split === 1'b1);
 
 endmodule
 

@@ -71,8 +71,9 @@ module nel_hdr_chk #(
     end
   end
 
-  // Nothing is offered or accepted once reset has been sampled
-  logic reset_seen;
+  // Nothing is offered or accepted once reset has been sampled. The flag starts clear, so that a
+  // random initial value in a two-state run is not taken for a sampled reset.
+  logic reset_seen = 1'b0;
   always @(posedge clk) reset_seen <= !rst_n;
 
   a_reset_quiet :
