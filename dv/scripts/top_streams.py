@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Top-level test streams: natural, GOP, damaged, header error, rewrite, ring, aggregate, entry-point,
-record overflow, short access unit, dispatch, 4:2:2 and 4:4:4, transform-skip tool, persistent Rice and bypass alignment sets."""
+record overflow, short access unit, dispatch, 4:2:2 and 4:4:4, transform-skip tool, persistent Rice, bypass alignment and saved context sets."""
 import argparse
 import os
 import random
@@ -1461,6 +1461,87 @@ def make_slice_dependent(args):
     manifest.write(args.manifest)
 
 
+# Intra IDR pictures of 16x16 CTBs with wavefronts and dependent segments: an independent segment
+# at CTU 0, an independent one at CTU 1 and a dependent one at the start of the second CTB row. The
+# access unit leaves the segment at CTU 1 out, so that row start loads the wavefront set of CTB 1,
+# which no save has written. In saved_sets an independent segment follows the dependent one after
+# its first CTU, so that no CTU decoded after the gap has its above neighbour in the gap; in
+# saved_sets_rows the dependent segment runs to the picture end: size, segment layout
+SAVED_SETS_OPTIONS = "--seed 71 --frames 2 --ctb 16 --max-tb 4 --wpp --dep-slices"
+SAVED_SETS_GAPS = {
+    "saved_sets": (("48x32", "0,1,3d,4"), ("32x48", "0,1,2d,3"), ("64x48", "0,1,4d,5")),
+    "saved_sets_rows": (("48x32", "0,1,3d"), ("32x48", "0,1,2d"), ("64x48", "0,1,4d")),
+}
+
+# A longer picture that keeps the lower engines busy while a job is dispatched to a higher one on
+# the large build
+SAVED_SETS_LONG = "--seed 74 --ctb 16 --width 144 --height 96 --density 40"
+SAVED_SETS_LONG_BINS = 12000
+
+
+def make_saved_sets(args):
+    def sets(stream):
+        return b"".join(stream.unit(stream.index_of(kind)) for kind in (32, 33, 34))
+
+    def whole(stream, number):
+        return sets(stream) + b"".join(stream.unit(index) for index in stream.pictures[number])
+
+    def kinds(records, number):
+        return set(record[0] & 0xFF for record in records[number][1])
+
+    # Leave the segment at CTU 1 of the first picture out, and take any segment after the dependent
+    # one from the same picture encoded without residual, so that it leaves the residual unit's
+    # counters as the dependent segment left them. Decode the second picture whole.
+    sequence, names, wanted, gaps = [], [], [], []
+    clean = None
+    for size, layout in SAVED_SETS_GAPS[args.set]:
+        width, height = size.split("x")
+        options = "%s --width %s --height %s --segments %s" % (SAVED_SETS_OPTIONS, width, height,
+                                                                layout)
+        coded = EncodedStream(args, "%s_%s" % (args.set, size), options)
+        bare = EncodedStream(args, "%s_%s_bare" % (args.set, size), options + " --no-residual")
+        if sets(coded) != sets(bare):
+            raise SystemExit("top_streams: %s_%s: the parameter sets change without residual"
+                             % (args.set, size))
+        first = coded.pictures[0]
+        later = b"".join(bare.unit(index) for index in bare.pictures[0][3:])
+        gaps.append(len(sequence))
+        sequence += [sets(coded) + coded.unit(first[0]) + coded.unit(first[2]) + later,
+                     whole(coded, 1)]
+        names += ["saved_sets_gap_" + size, "saved_sets_whole_" + size]
+        wanted += [{MISSING_CTU}, ERRORS_OK]
+        clean = clean or whole(bare, 0)
+    long_picture = EncodedStream(args, "saved_sets_long", SAVED_SETS_LONG)
+    sequence += [clean, whole(long_picture, 0)]
+    names += ["saved_sets_clean", "saved_sets_long"]
+    wanted += [ERRORS_OK, ERRORS_OK]
+    manifest = Manifest(args.model)
+    path = os.path.join(args.out, args.set + ".bin")
+    jobs = manifest.add(path, sequence, names, wanted, explicit=True)
+    records = model_records(path + ".records")
+
+    # Require MISSING_CTU at CTU 1 in the model for each gap, no coefficient or PCM record in the
+    # clean picture, coefficient records in the others, and enough bins in the long one
+    problems = []
+    for number in gaps:
+        if jobs[number]["err_ctu"] != 1:
+            problems.append("%s reports CTU %x" % (names[number], jobs[number]["err_ctu"]))
+        manifest.blocks[-1].append("dependent_gap %s" % names[number])
+        log("%s: completion %02x CTU %x, slice end statuses %s"
+            % (names[number], jobs[number]["error"], jobs[number]["err_ctu"],
+               " ".join("%02x" % ((r[0] >> 30) & 0xFF) for r in records[number][1]
+                        if r[0] & 0xFF == 0x17)))
+    for number, name in enumerate(names):
+        coded = kinds(records, number) & {0x14, 0x15}
+        if (name == "saved_sets_clean") == bool(coded):
+            problems.append("%s has coefficient or PCM records %s" % (name, sorted(coded)))
+    if jobs[-1]["bins"] < SAVED_SETS_LONG_BINS:
+        problems.append("saved_sets_long has %d bins" % jobs[-1]["bins"])
+    if problems:
+        raise SystemExit("top_streams: %s: %s" % (args.set, ", ".join(problems)))
+    manifest.write(args.manifest)
+
+
 def make_startup(args):
     manifest = Manifest(args.model)
     for source, config, qp in STARTUP:
@@ -2735,7 +2816,8 @@ def main():
                                         "entry_damaged_large", "entry_early_small",
                                         "entry_early_large", "entry_full_large",
                                         "header_errors", "ps_slots", "slice_checks", "slice_pps",
-                                        "slice_pps_dependent_gap", "slice_dependent",
+                                        "slice_pps_dependent_gap", "slice_dependent", "saved_sets",
+                                        "saved_sets_rows",
                                         "overflow", "startup", "short_units", "dispatch",
                                         "overrun_sweep", "natural_rext", "natural_rext_gop",
                                         "perf_rext", "large_rext", "aggregate_rext")
@@ -2796,6 +2878,8 @@ def main():
         make_slice_pps(args)
     elif args.set == "slice_dependent":
         make_slice_dependent(args)
+    elif args.set in SAVED_SETS_GAPS:
+        make_saved_sets(args)
     elif args.set == "overflow":
         make_overflow(args)
     elif args.set == "startup":

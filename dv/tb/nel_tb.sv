@@ -92,6 +92,26 @@ module nel_tb;
       .irq           (irq)
   );
 
+  // Give the saved StatCoeff counters of every engine a value above 56 before the first reset, as
+  // a saved set without a reset may hold from power-up, and again at each saved_stat_write
+  event saved_stat_write;
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_saved_stat
+    initial begin
+      int unsigned value;
+      if ($value$plusargs("SAVED_STAT=%d", value))
+        forever begin
+          for (int k = 0; k < 4; k++) begin
+            dut.g_engine[e].u_eng.u_bin.u_ctx.stat_wpp_reg[k] = 6'(value);
+            dut.g_engine[e].u_eng.u_bin.u_ctx.stat_dep_reg[k] = 6'(value);
+          end
+          $display("engine %0d: saved wavefront and dependent-slice counters set to %0d at %0t", e,
+                   value, $time);
+          @(saved_stat_write);
+        end
+    end
+  end
+
   nel_mem mem;
   nel_reg_driver regs;
   nel_scoreboard board;
@@ -1596,6 +1616,100 @@ module nel_tb;
           "every engine decoded a pending short picture, %0d did", engines_of(together, 0)));
   endtask
 
+  // Cycles that the block stays idle after each picture with a gap before its dependent segment
+  localparam int unsigned SAVED_IDLE_CYCLES = 5000;
+
+  // A copy of a job with a record buffer and tag of its own
+  function automatic nel_job job_again(nel_job job, string suffix);
+    nel_job again = job.copy();
+    again.name = {job.name, "_", suffix};
+    streams.place(again);
+    return again;
+  endfunction
+
+  // Run one job on the given engine. Copies of the long picture pushed ahead of it keep the
+  // engines below busy, so the job goes to the lowest idle engine.
+  task automatic run_on_engine(nel_job job, nel_job long_job, int unsigned engine);
+    nel_job set[$];
+    for (int unsigned k = 0; k < engine; k++)
+      set.push_back(job_again(long_job, $sformatf("before_%s_%0d", job.name, k)));
+    set.push_back(job);
+    driver.run(set);
+    check(job.got_engine == engine, $sformatf("%s: decoded by engine %0d, wanted %0d", job.name,
+                                              job.got_engine, engine));
+  endtask
+
+  task automatic stay_idle(string after);
+    logic [31:0] value;
+    wait_status(32'h0F03_3F3F, 32'h0, 20000, {"block idle after ", after}, value);
+    $display("test saved_sets: block idle for %0d cycles after %s", SAVED_IDLE_CYCLES, after);
+    repeat (SAVED_IDLE_CYCLES) @(posedge clk);
+    regs.read(REG_STATUS, value);
+    check((value & 32'h0F03_3F3F) == 0, $sformatf("block still idle after %s, status %h", after,
+                                                 value));
+    last_progress = mem.cycle;
+  endtask
+
+  // Saved sets: pictures whose wavefront row starts with the set of a CTB in a segment left out
+  // of the access unit, each the first job of its engine after a reset, followed by an idle block
+  // and a picture that codes no residual, on every engine, and on engine 0 by a whole picture
+  task automatic test_saved_sets();
+    nel_job jobs[$];
+    nel_job gaps[$];
+    nel_job wholes[$];
+    nel_job clean;
+    nel_job long_job;
+    bit gap_names[string];
+    string manifest, line, name;
+    int fd;
+    load_jobs(jobs);
+
+    // Mark the jobs that the manifest names with a dependent segment after the gap
+    void'($value$plusargs("MANIFEST=%s", manifest));
+    fd = $fopen(manifest, "r");
+    while (fd != 0 && $fgets(line, fd))
+      if ($sscanf(line, "dependent_gap %s", name) == 1) gap_names[name] = 1;
+    if (fd != 0) $fclose(fd);
+    foreach (jobs[i]) begin
+      if (gap_names.exists(jobs[i].name)) begin
+        jobs[i].dependent_gap = 1;
+        gaps.push_back(jobs[i]);
+      end else if (jobs[i].name == "saved_sets_clean") begin
+        clean = jobs[i];
+      end else if (jobs[i].name == "saved_sets_long") begin
+        long_job = jobs[i];
+      end else begin
+        wholes.push_back(jobs[i]);
+      end
+    end
+    check(gaps.size() > 0 && gaps.size() == gap_names.num() && wholes.size() == gaps.size() &&
+              clean != null && long_job != null, $sformatf(
+          "manifest has gap, whole, clean and long pictures, %0d gaps of %0d named, %0d whole",
+          gaps.size(), gap_names.num(), wholes.size()));
+    if (gaps.size() == 0 || wholes.size() != gaps.size() || clean == null || long_job == null)
+      return;
+
+    // Each gap picture on each engine. Before every case but the first, which follows the reset
+    // at the start, the saved counters are set above 56 again and the block is reset, so that
+    // the row start loads a set that no save has written since reset.
+    foreach (gaps[g])
+      for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
+        nel_job gap = e == 0 ? gaps[g] : job_again(gaps[g], $sformatf("engine%0d", e));
+        if (g > 0 || e > 0) begin
+          ->saved_stat_write;
+          apply_reset(5);
+        end
+        $display("test saved_sets: %s on engine %0d, its first job after reset", gap.name, e);
+        run_on_engine(gap, long_job, e);
+        stay_idle(gap.name);
+        run_on_engine(g == 0 && e == 0 ? clean : job_again(clean, gap.name), long_job, e);
+        if (e == 0) run_on_engine(wholes[g], long_job, 0);
+      end
+    run_on_engine(long_job, long_job, 0);
+    $display("test saved_sets: %0d jobs and %0d record words compared", board.compared_jobs,
+             board.compared_words);
+  endtask
+
   // Resets of every length from 1 cycle up, in traffic and on an idle block
   localparam int unsigned RESET_LENGTH_MAX = 12;
 
@@ -1926,6 +2040,7 @@ module nel_tb;
       "dispatch": test_dispatch();
       "busy_count": test_busy_count();
       "reset_lengths": test_reset_lengths();
+      "saved_sets": test_saved_sets();
       "all": begin
         test_registers();
         test_queues();

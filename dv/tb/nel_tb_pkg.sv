@@ -164,6 +164,10 @@ package nel_tb_pkg;
     // Injected write error in the CTU section: the completion must report it
     bit                     write_error;
 
+    // A dependent segment right after a segment left out of the access unit, which the model
+    // skips and the block decodes: only what precedes the gap is compared (check_dependent_gap)
+    bit                     dependent_gap;
+
     // Stream block of the manifest and record buffer region in the memory model
     int unsigned            block;
     int unsigned            region;
@@ -211,6 +215,7 @@ package nel_tb_pkg;
       other.rec_short = rec_short;
       other.rec_exact = rec_exact;
       other.write_error = write_error;
+      other.dependent_gap = dependent_gap;
       return other;
     endfunction
   endclass
@@ -1304,6 +1309,11 @@ package nel_tb_pkg;
         compared_jobs++;
         return;
       end
+      if (job.dependent_gap) begin
+        check_dependent_gap(job, done);
+        compared_jobs++;
+        return;
+      end
       if (job.exp_known) begin
         check(done.error == job.exp_error, $sformatf(
               "%s: error %h, model %h", job.name, done.error, job.exp_error));
@@ -1364,6 +1374,124 @@ package nel_tb_pkg;
         job.got_words.delete();
       check_ctu_section(job, done, job.exp_known && job.exp_error == 0);
       compared_jobs++;
+    endfunction
+
+    // A job whose dependent segment follows a segment that the access unit left out. The model
+    // skips that segment and the block decodes it, so every record is compared with the model's
+    // but the dependent segment's: those up to the model's first slice end record, and those
+    // after the dependent segment's slice end record, which are the later segments and the
+    // picture end record. The completion's error, error CTU and bytes are the model's. The
+    // dependent segment's records are held to the CTU-section rules, with no record of a CTU
+    // from the first missing one up to the segment's first CTU, and to a slice end record that
+    // names the segment and its first CTU.
+    function void check_dependent_gap(nel_job job, nel_completion done);
+      int unsigned w = job.exp_hdr_words;
+      int unsigned head_words, tail_start = 0, segments = 0, ends = 0;
+      int unsigned mismatches = 0, gap_records = 0;
+      int unsigned dependent_first = 32'hFFFF_FFFF;
+      int unsigned end_status = 0;
+      longint unsigned addr, tail_addr = 0, stop = job.rec_addr + done.rec_bytes;
+      logic [63:0] last_word = 0;
+      check(done.error == 8'h0A && job.exp_error == 8'h0A, $sformatf(
+            "%s: error %h, model %h, both MISSING_CTU", job.name, done.error, job.exp_error));
+      check(done.err_ctu == job.exp_err_ctu, $sformatf(
+            "%s: first missing CTU %0d, model %0d", job.name, done.err_ctu, job.exp_err_ctu));
+      check(done.bytes == job.bs_len, $sformatf(
+            "%s: bytes scanned %0d, access unit %0d", job.name, done.bytes, job.bs_len));
+      check(done.engine < num_engines, $sformatf("%s: dispatched, engine %0d", job.name,
+                                                 done.engine));
+      check(done.bin_count >= job.exp_bin_count, $sformatf(
+            "%s: bins %0d, at least the model's %0d without the dependent segment", job.name,
+            done.bin_count, job.exp_bin_count));
+
+      // Take the dependent segment's first CTU from the model's second slice segment record
+      for (int unsigned h = 0; h < job.exp_hdr_words; h += 1 + job.exp_words[h][19:8]) begin
+        if (job.exp_words[h][7:0] != 8'h04) continue;
+        if (segments == 1) dependent_first = job.exp_words[h][37:20];
+        segments++;
+      end
+      check(segments >= 2 && dependent_first > job.exp_err_ctu, $sformatf(
+            "%s: model has a second slice segment record, at CTU %0d past the gap", job.name,
+            dependent_first));
+
+      // Find the model's first two slice end records
+      while (w < job.exp_words.size()) begin
+        if (job.exp_words[w][7:0] == nel_record_pkg::REC_SLICE_END) begin
+          ends++;
+          if (ends == 1) head_words = w + 2;
+          if (ends == 2) tail_start = w + 2;
+        end
+        w += 1 + job.exp_words[w][19:8];
+      end
+      check(ends >= 2 && tail_start < job.exp_words.size(), $sformatf(
+            "%s: model has slice end records of the first two segments and records after them",
+            job.name));
+      if (ends < 2 || tail_start >= job.exp_words.size()) return;
+
+      // Compare up to and including the first slice end record
+      check(done.rec_bytes >= 8 * head_words, $sformatf(
+            "%s: %0d record bytes hold the model's %0d up to the gap", job.name, done.rec_bytes,
+            8 * head_words));
+      for (int unsigned i = 0; i < head_words; i++) begin
+        logic [63:0] got = mem.peek_word(job.rec_addr + 8 * i);
+        if (got !== job.exp_words[i]) begin
+          if (mismatches < 8)
+            $display("%s: record word %0d is %h, model %h", job.name, i, got, job.exp_words[i]);
+          mismatches++;
+        end
+        compared_words++;
+      end
+
+      // Walk the dependent segment's records up to its slice end record
+      addr = job.rec_addr + 8 * head_words;
+      while (addr < stop && tail_addr == 0) begin
+        logic [63:0] word = mem.peek_word(addr);
+        logic [63:0] next = mem.peek_word(addr + 8);
+        if ((word[7:0] == nel_record_pkg::REC_CTU || word[7:0] == nel_record_pkg::REC_CTU_END) &&
+            word[37:20] >= job.exp_err_ctu && word[37:20] < dependent_first)
+          gap_records++;
+        if (word[7:0] == nel_record_pkg::REC_SLICE_END) begin
+          end_status = word[37:30];
+          check(word[29:20] == 1 && next[17:0] == dependent_first, $sformatf(
+                "%s: slice end record of segment %0d from CTU %0d, wanted segment 1 from CTU %0d",
+                job.name, word[29:20], next[17:0], dependent_first));
+          tail_addr = addr + 8 * (1 + word[19:8]);
+        end
+        addr += 8 * (1 + word[19:8]);
+      end
+      check(gap_records == 0, $sformatf("%s: %0d records of CTUs %0d to %0d in the gap", job.name,
+                                        gap_records, job.exp_err_ctu, dependent_first - 1));
+      check(tail_addr != 0, $sformatf("%s: slice end record of the dependent segment", job.name));
+
+      // Compare everything after the dependent segment's slice end record
+      if (tail_addr != 0) begin
+        check((stop - tail_addr) / 8 == job.exp_words.size() - tail_start, $sformatf(
+              "%s: %0d record words after the dependent segment, model %0d", job.name,
+              (stop - tail_addr) / 8, job.exp_words.size() - tail_start));
+        for (int unsigned i = tail_start; i < job.exp_words.size(); i++) begin
+          logic [63:0] got = mem.peek_word(tail_addr + 8 * (i - tail_start));
+          if (got !== job.exp_words[i]) begin
+            if (mismatches < 8)
+              $display("%s: record word %0d after the dependent segment is %h, model %h", job.name,
+                       i - tail_start, got, job.exp_words[i]);
+            mismatches++;
+          end
+          compared_words++;
+        end
+        last_word = mem.peek_word(stop - 8);
+      end
+      check(mismatches == 0, $sformatf(
+            "%s: %0d of the model's %0d record words outside the dependent segment differ",
+            job.name, mismatches, head_words + job.exp_words.size() - tail_start));
+      check(last_word[7:0] == 8'h18 && last_word[27:20] == 8'h0A &&
+                last_word[45:28] == job.exp_err_ctu, $sformatf(
+            "%s: picture end record %h with MISSING_CTU at CTU %0d", job.name, last_word,
+            job.exp_err_ctu));
+      $display(
+          "%s: dependent segment after the gap decoded from CTU %0d, slice end status %h, bins %0d, model %0d without it, %0d model words compared",
+          job.name, dependent_first, end_status, done.bin_count, job.exp_bin_count,
+          head_words + job.exp_words.size() - tail_start);
+      check_ctu_section(job, done, 0);
     endfunction
 
     // Status of the model's last slice end record of a job, or -1 without one

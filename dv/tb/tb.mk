@@ -361,6 +361,18 @@ TOP_TABLE += \
   reset_lengths_large:large:reset_lengths:ring:
 TOP_TESTS += reset_lengths reset_lengths_large
 
+# Saved counters above 56 before reset, then pictures whose wavefront row starts with the saved
+# set of a CTB in a segment left out of the access unit, each followed by an idle block and a
+# picture without residual, on both builds. In the saved_sets_rows pictures a CTU after the gap
+# has its above neighbour in the gap.
+TOP_TABLE += \
+  saved_sets_reset:small:saved_sets:saved_sets:+SAVED_STAT=61 \
+  saved_sets_reset_large:large:saved_sets:saved_sets:+SAVED_STAT=61 \
+  saved_sets_rows:small:saved_sets:saved_sets_rows:+SAVED_STAT=61 \
+  saved_sets_rows_large:large:saved_sets:saved_sets_rows:+SAVED_STAT=61
+TOP_TESTS += saved_sets_reset saved_sets_reset_large
+TOP_KNOWN += saved_sets_rows saved_sets_rows_large
+
 # Run one test in the simulator: name
 top_run = mkdir -p $(TB_LOGS) && \
   $(call top_stream_check,$(1),rm -rf $(call top_stream_dir,$(1)) && mkdir -p $(call top_stream_dir,$(1)) &&) \
@@ -484,7 +496,7 @@ cov_top: $(TOP_COV_DIR)/Vnel_tb $(foreach t,$(TOP_COV_TESTS),$(call top_manifest
 # The coverage build is the small one
 TOP_COV_TESTS := $(filter-out random_large ts_tools_large rice_tools_large align_tools_large short_units_large \
                    dispatch_large busy_count_large ps_slots_large slice_pps_large slice_dependent_large \
-                   reset_lengths_large,$(TOP_COV_TESTS))
+                   reset_lengths_large saved_sets_reset_large,$(TOP_COV_TESTS))
 
 # Make the stream sets of test_top with the other shared test inputs, so that make -j test_prereqs
 # makes them side by side instead of test_top making them one after another
