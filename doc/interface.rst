@@ -1115,6 +1115,16 @@ segment bad. The
 picture is still dispatched, and the engine writes a slice end record with
 status 0x10 for the segment.
 
+A segment after a gap is decoded from what the engine holds. A CTU of the
+missing segment can count as available to the CTUs after the gap, and the
+engine then reads for it the neighbour values left by earlier CTUs, or
+zero values (``CtDepth`` and ``cu_skip_flag`` 0, intra mode DC) where no CTU
+has written them since reset. A wavefront row or a dependent segment whose
+contexts were stored in the missing segment loads the set stored last, or,
+when none has been stored since reset, every context at ``pStateIdx`` 0 and
+``valMps`` 0 with every ``StatCoeff`` counter at 0. The picture completes
+with ``MISSING_CTU``.
+
 A read error ends the access unit at the failed burst, inside its last NAL
 unit. A header of that unit that the read error cuts short raises no
 ``HDR_TRUNC``, so the job completes with ``AXI_READ`` unless an earlier NAL
