@@ -29,10 +29,14 @@ module nel_ctu_ipm_chk (
     format_held_reg <= chroma_format;
   end
 
-  // Note the first reset, which a two-state run with random initial values reaches with random
-  // registers
+  // Note the first reset in Verilator, which can start the registers at random values. The
+  // proofs take the checks as assumptions in any state, so they must not see this flag.
+`ifdef VERILATOR
   logic reset_seen = 1'b0;
   always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+`else
+  wire reset_seen = 1'b1;
+`endif
 
   // Both checks hold in reset cycles too, because a reset cycle in the chroma step still writes
   // the chroma modes. Case equality and the reset flag keep them quiet before the first reset.
