@@ -1461,16 +1461,30 @@ def make_slice_dependent(args):
     manifest.write(args.manifest)
 
 
-# Intra IDR pictures of 16x16 CTBs with wavefronts and dependent segments: an independent segment
-# at CTU 0, an independent one at CTU 1 and a dependent one at the start of the second CTB row. The
-# access unit leaves the segment at CTU 1 out, so that row start loads the wavefront set of CTB 1,
-# which no save has written. In saved_sets an independent segment follows the dependent one after
-# its first CTU, so that no CTU decoded after the gap has its above neighbour in the gap; in
-# saved_sets_rows the dependent segment runs to the picture end: size, segment layout
-SAVED_SETS_OPTIONS = "--seed 71 --frames 2 --ctb 16 --max-tb 4 --wpp --dep-slices"
+# Intra IDR pictures with dependent segments, each coded as the segments of a layout whose
+# segments marked x the access unit leaves out, so that a dependent segment after a gap loads a
+# saved set that no save has written. In saved_sets and saved_sets_rows (16x16 CTBs, wavefronts)
+# the segment at CTU 1 is left out and the dependent one starts the second CTB row. In saved_sets
+# an independent segment follows the dependent one after its first CTU, so that no CTU decoded
+# after the gap has its above neighbour in the gap; in saved_sets_rows the dependent segment runs
+# to the picture end. In saved_sets_left (two tile columns, the left one a CTB wide, and a partial
+# lower CTB row) only the lower CTU of the left column is decoded before the dependent segment,
+# whose first CTU has its left neighbour in the gap and reads left edge rows below those of the
+# partial CTU, which no CTU has written: set, options, cases of name, size, layout and options
+SAVED_SETS_OPTIONS = "--frames 2 --dep-slices"
+SAVED_SETS_WPP = "--seed 71 --ctb 16 --max-tb 4 --wpp"
+SAVED_SETS_TILES = "--tiles 2 1 --nonuniform"
 SAVED_SETS_GAPS = {
-    "saved_sets": (("48x32", "0,1,3d,4"), ("32x48", "0,1,2d,3"), ("64x48", "0,1,4d,5")),
-    "saved_sets_rows": (("48x32", "0,1,3d"), ("32x48", "0,1,2d"), ("64x48", "0,1,4d")),
+    "saved_sets": (SAVED_SETS_WPP, (("48x32", "48x32", "0,1x,3d,4", ""),
+                                    ("32x48", "32x48", "0,1x,2d,3", ""),
+                                    ("64x48", "64x48", "0,1x,4d,5", ""))),
+    "saved_sets_rows": (SAVED_SETS_WPP, (("48x32", "48x32", "0,1x,3d", ""),
+                                         ("32x48", "32x48", "0,1x,2d", ""),
+                                         ("64x48", "64x48", "0,1x,4d", ""))),
+    "saved_sets_left": (SAVED_SETS_TILES, (
+        ("48x24", "48x24", "0x,1,2x,3d", "--seed 72 --ctb 16 --max-tb 4 --min-cb 3"),
+        ("48x24_444", "48x24", "0x,1,2x,3d", "--seed 96 --ctb 16 --max-tb 4 --min-cb 3 --chroma 3"),
+        ("96x48", "96x48", "0x,1,2x,3d", "--seed 71 --ctb 32 --max-tb 5 --min-cb 3"))),
 }
 
 # A longer picture that keeps the lower engines busy while a job is dispatched to a higher one on
@@ -1489,28 +1503,51 @@ def make_saved_sets(args):
     def kinds(records, number):
         return set(record[0] & 0xFF for record in records[number][1])
 
-    # Leave the segment at CTU 1 of the first picture out, and take any segment after the dependent
-    # one from the same picture encoded without residual, so that it leaves the residual unit's
-    # counters as the dependent segment left them. Decode the second picture whole.
-    sequence, names, wanted, gaps = [], [], [], []
+    def address(stream, index):
+        return stream.value(index, "slice_segment_address") or 0
+
+    # Leave the marked segments of the first picture out, and take any segment after the first
+    # dependent one after a gap from the same picture encoded without residual, so that it leaves
+    # the residual unit's counters as the dependent segment left them. Decode the second picture
+    # whole.
+    layout_options, cases = SAVED_SETS_GAPS[args.set]
+    sequence, names, wanted, gaps, missing, left = [], [], [], [], [], []
+    problems = []
     clean = None
-    for size, layout in SAVED_SETS_GAPS[args.set]:
+    for label, size, layout, options in cases:
         width, height = size.split("x")
-        options = "%s --width %s --height %s --segments %s" % (SAVED_SETS_OPTIONS, width, height,
-                                                                layout)
-        coded = EncodedStream(args, "%s_%s" % (args.set, size), options)
-        bare = EncodedStream(args, "%s_%s_bare" % (args.set, size), options + " --no-residual")
+        segments = layout.split(",")
+        lost = [k for k, segment in enumerate(segments) if segment.endswith("x")]
+        dependent = [k for k, segment in enumerate(segments)
+                     if segment.endswith("d") and k - 1 in lost][0]
+        options = "%s %s %s --width %s --height %s --segments %s" % (
+            SAVED_SETS_OPTIONS, layout_options, options, width, height, layout.replace("x", ""))
+        coded = EncodedStream(args, "%s_%s" % (args.set, label), options)
+        bare = EncodedStream(args, "%s_%s_bare" % (args.set, label), options + " --no-residual")
         if sets(coded) != sets(bare):
             raise SystemExit("top_streams: %s_%s: the parameter sets change without residual"
-                             % (args.set, size))
+                             % (args.set, label))
         first = coded.pictures[0]
-        later = b"".join(bare.unit(index) for index in bare.pictures[0][3:])
+        kept = [coded.unit(first[k]) for k in range(dependent + 1) if k not in lost]
+        later = [bare.unit(index) for index in bare.pictures[0][dependent + 1:]]
         gaps.append(len(sequence))
-        sequence += [sets(coded) + coded.unit(first[0]) + coded.unit(first[2]) + later,
-                     whole(coded, 1)]
-        names += ["saved_sets_gap_" + size, "saved_sets_whole_" + size]
+        missing.append(address(coded, first[lost[0]]))
+        sequence += [sets(coded) + b"".join(kept + later), whole(coded, 1)]
+        names += ["saved_sets_gap_" + label, "saved_sets_whole_" + label]
         wanted += [{MISSING_CTU}, ERRORS_OK]
         clean = clean or whole(bare, 0)
+
+        # Require a tile column one CTB wide and a partial lower CTB row. The testbench requires
+        # an intra prediction block at the left edge of the dependent segment's first CTU below
+        # the rows of the partial CTU, because only the block decodes that segment.
+        if "--tiles" in options:
+            width_minus1 = coded.value(coded.index_of(34), "column_width_minus1[0]")
+            ctb = int(options.split("--ctb ")[1].split()[0])
+            ctu, row = address(coded, first[dependent]), int(height) % ctb
+            if width_minus1 != 0 or row == 0:
+                problems.append("%s_%s: first tile column %s CTBs wide, %d rows in the lower CTBs"
+                                % (args.set, label, width_minus1 + 1, row))
+            left.append("left_edge saved_sets_gap_%s %d %d" % (label, ctu, row))
     long_picture = EncodedStream(args, "saved_sets_long", SAVED_SETS_LONG)
     sequence += [clean, whole(long_picture, 0)]
     names += ["saved_sets_clean", "saved_sets_long"]
@@ -1520,17 +1557,19 @@ def make_saved_sets(args):
     jobs = manifest.add(path, sequence, names, wanted, explicit=True)
     records = model_records(path + ".records")
 
-    # Require MISSING_CTU at CTU 1 in the model for each gap, no coefficient or PCM record in the
-    # clean picture, coefficient records in the others, and enough bins in the long one
-    problems = []
-    for number in gaps:
-        if jobs[number]["err_ctu"] != 1:
-            problems.append("%s reports CTU %x" % (names[number], jobs[number]["err_ctu"]))
+    # Require MISSING_CTU at the first CTU left out in the model for each gap, no coefficient or
+    # PCM record in the clean picture, coefficient records in the others, and enough bins in the
+    # long one
+    for number, ctu in zip(gaps, missing):
+        if jobs[number]["err_ctu"] != ctu:
+            problems.append("%s reports CTU %x, wanted %x"
+                            % (names[number], jobs[number]["err_ctu"], ctu))
         manifest.blocks[-1].append("dependent_gap %s" % names[number])
         log("%s: completion %02x CTU %x, slice end statuses %s"
             % (names[number], jobs[number]["error"], jobs[number]["err_ctu"],
                " ".join("%02x" % ((r[0] >> 30) & 0xFF) for r in records[number][1]
                         if r[0] & 0xFF == 0x17)))
+    manifest.blocks[-1] += left
     for number, name in enumerate(names):
         coded = kinds(records, number) & {0x14, 0x15}
         if (name == "saved_sets_clean") == bool(coded):
@@ -2817,7 +2856,7 @@ def main():
                                         "entry_early_large", "entry_full_large",
                                         "header_errors", "ps_slots", "slice_checks", "slice_pps",
                                         "slice_pps_dependent_gap", "slice_dependent", "saved_sets",
-                                        "saved_sets_rows",
+                                        "saved_sets_rows", "saved_sets_left",
                                         "overflow", "startup", "short_units", "dispatch",
                                         "overrun_sweep", "natural_rext", "natural_rext_gop",
                                         "perf_rext", "large_rext", "aggregate_rext")

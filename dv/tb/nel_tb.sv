@@ -1660,19 +1660,32 @@ module nel_tb;
     nel_job clean;
     nel_job long_job;
     bit gap_names[string];
+    int left_ctus[string];
+    int unsigned left_rows[string];
+    int ctu;
+    int unsigned row;
     string manifest, line, name;
     int fd;
     load_jobs(jobs);
 
-    // Mark the jobs that the manifest names with a dependent segment after the gap
+    // Mark the jobs that the manifest names with a dependent segment after the gap, and the CTU
+    // after it that reads left edge rows no CTU has written
     void'($value$plusargs("MANIFEST=%s", manifest));
     fd = $fopen(manifest, "r");
     while (fd != 0 && $fgets(line, fd))
       if ($sscanf(line, "dependent_gap %s", name) == 1) gap_names[name] = 1;
+      else if ($sscanf(line, "left_edge %s %d %d", name, ctu, row) == 3) begin
+        left_ctus[name] = ctu;
+        left_rows[name] = row;
+      end
     if (fd != 0) $fclose(fd);
     foreach (jobs[i]) begin
       if (gap_names.exists(jobs[i].name)) begin
         jobs[i].dependent_gap = 1;
+        if (left_ctus.exists(jobs[i].name)) begin
+          jobs[i].left_ctu = left_ctus[jobs[i].name];
+          jobs[i].left_row = left_rows[jobs[i].name];
+        end
         gaps.push_back(jobs[i]);
       end else if (jobs[i].name == "saved_sets_clean") begin
         clean = jobs[i];

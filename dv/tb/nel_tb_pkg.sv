@@ -168,6 +168,11 @@ package nel_tb_pkg;
     // skips and the block decodes: only what precedes the gap is compared (check_dependent_gap)
     bit                     dependent_gap;
 
+    // CTU after the gap whose left edge rows from left_row down no CTU has written since reset,
+    // or -1: its records must hold an intra prediction block at its left edge in those rows
+    int                     left_ctu = -1;
+    int unsigned            left_row;
+
     // Stream block of the manifest and record buffer region in the memory model
     int unsigned            block;
     int unsigned            region;
@@ -216,6 +221,8 @@ package nel_tb_pkg;
       other.rec_exact = rec_exact;
       other.write_error = write_error;
       other.dependent_gap = dependent_gap;
+      other.left_ctu = left_ctu;
+      other.left_row = left_row;
       return other;
     endfunction
   endclass
@@ -1491,7 +1498,79 @@ package nel_tb_pkg;
           "%s: dependent segment after the gap decoded from CTU %0d, slice end status %h, bins %0d, model %0d without it, %0d model words compared",
           job.name, dependent_first, end_status, done.bin_count, job.exp_bin_count,
           head_words + job.exp_words.size() - tail_start);
+      check_intra_modes(job, done);
       check_ctu_section(job, done, 0);
+    endfunction
+
+    // Every CU record of the job's CTU section, the dependent segment's included, must carry
+    // known intra modes in range: IntraPredModeY and IntraPredModeC up to 34 and
+    // intra_chroma_pred_mode up to 4, and zero modes in a PCM CU
+    function void check_intra_modes(nel_job job, nel_completion done);
+      longint unsigned addr = job.rec_addr + 8 * job.exp_hdr_words;
+      longint unsigned stop = job.rec_addr + done.rec_bytes;
+      int unsigned cus = 0, intra = 0, bad = 0, left_reads = 0;
+      int ctu = -1;
+      string left_list = "";
+      while (addr < stop) begin
+        logic [63:0] word = mem.peek_word(addr);
+        logic [63:0] more[2];
+        logic [5:0] luma[4], chroma[4];
+        logic [2:0] chroma_syntax[4];
+        int unsigned parts = 1, earlier = bad;
+        if ($isunknown(word[19:0])) begin
+          check(0, $sformatf("%s: record at byte %0d has an unknown type or length %h", job.name,
+                             addr - job.rec_addr, word));
+          return;
+        end
+        if (word[7:0] == nel_record_pkg::REC_CTU)
+          ctu = $isunknown(word[37:20]) ? -1 : int'(word[37:20]);
+        if (word[7:0] == 8'h11) begin
+          cus++;
+
+          // Count the prediction blocks that read left edge rows no CTU has written
+          if (ctu == job.left_ctu && word[22:20] == 0 && word[29:28] == 0 && !word[34]) begin
+            int unsigned row = 8 * word[25:23], size = 8 << word[27:26];
+            string part = word[32:30] == 1 ? "NxN" : "";
+            left_list = {left_list, $sformatf(" %0dx%0d%s@%0d", size, size, part, row)};
+            if (row >= job.left_row || (word[32:30] == 1 && row + size / 2 >= job.left_row))
+              left_reads++;
+          end
+          for (int p = 0; p < 4; p++) luma[p] = word[39+6*p+:6];
+          more[0] = word[19:8] >= 1 ? mem.peek_word(addr + 8) : '0;
+          more[1] = word[19:8] >= 2 ? mem.peek_word(addr + 16) : '0;
+          chroma[0] = more[0][5:0];
+          chroma_syntax[0] = more[0][8:6];
+          for (int p = 1; p < 4; p++) begin
+            chroma[p] = more[1][6*(p-1)+:6];
+            chroma_syntax[p] = more[1][18+3*(p-1)+:3];
+          end
+          if (word[19:8] >= 2) parts = 4;
+          if ($isunknown(word[62:20]) || $isunknown(more[0]) || $isunknown(more[1])) begin
+            bad++;
+          end else if (word[29:28] == 0 && word[34]) begin
+            if (word[62:39] != 0) bad++;
+          end else if (word[29:28] == 0) begin
+            intra++;
+            foreach (luma[p]) if (luma[p] > 34) bad++;
+            for (int p = 0; p < parts; p++)
+              if (chroma[p] > 34 || chroma_syntax[p] > 4) bad++;
+          end
+          if (bad != earlier && earlier < 4)
+            $display("%s: CU record at byte %0d is %h, then %h %h", job.name, addr - job.rec_addr,
+                     word, more[0], more[1]);
+        end
+        addr += 8 * (1 + word[19:8]);
+      end
+      check(bad == 0, $sformatf("%s: %0d intra modes of %0d CU records unknown or out of range",
+                                job.name, bad, cus));
+      $display("%s: %0d CU records, %0d intra, modes checked", job.name, cus, intra);
+      if (job.left_ctu >= 0)
+        check(left_reads > 0, $sformatf(
+              "%s: CTU %0d has an intra prediction block at its left edge from row %0d, %s:%s",
+              job.name, job.left_ctu, job.left_row, "intra CUs there", left_list));
+      if (job.left_ctu >= 0)
+        $display("%s: intra CUs at the left edge of CTU %0d (size@row):%s, %0d from row %0d",
+                 job.name, job.left_ctu, left_list, left_reads, job.left_row);
     endfunction
 
     // Status of the model's last slice end record of a job, or -1 without one

@@ -372,6 +372,14 @@ TOP_TABLE += \
   saved_sets_rows_large:large:saved_sets:saved_sets_rows:+SAVED_STAT=61
 TOP_TESTS += saved_sets_reset saved_sets_reset_large saved_sets_rows saved_sets_rows_large
 
+# The saved_sets cases with two tile columns and a partial lower CTB row, whose dependent segment
+# after the gap starts at a CTU with its left neighbour in the gap, reading left edge rows that no
+# CTU has written since reset
+TOP_TABLE += \
+  saved_sets_left:small:saved_sets:saved_sets_left:+SAVED_STAT=61 \
+  saved_sets_left_large:large:saved_sets:saved_sets_left:+SAVED_STAT=61
+TOP_TESTS += saved_sets_left saved_sets_left_large
+
 # Run one test in the simulator: name
 top_run = mkdir -p $(TB_LOGS) && \
   $(call top_stream_check,$(1),rm -rf $(call top_stream_dir,$(1)) && mkdir -p $(call top_stream_dir,$(1)) &&) \
@@ -495,7 +503,8 @@ cov_top: $(TOP_COV_DIR)/Vnel_tb $(foreach t,$(TOP_COV_TESTS),$(call top_manifest
 # The coverage build is the small one
 TOP_COV_TESTS := $(filter-out random_large ts_tools_large rice_tools_large align_tools_large short_units_large \
                    dispatch_large busy_count_large ps_slots_large slice_pps_large slice_dependent_large \
-                   reset_lengths_large saved_sets_reset_large saved_sets_rows_large,$(TOP_COV_TESTS))
+                   reset_lengths_large saved_sets_reset_large saved_sets_rows_large \
+                   saved_sets_left_large,$(TOP_COV_TESTS))
 
 # Make the stream sets of test_top with the other shared test inputs, so that make -j test_prereqs
 # makes them side by side instead of test_top making them one after another
