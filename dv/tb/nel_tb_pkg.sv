@@ -1391,6 +1391,22 @@ package nel_tb_pkg;
     // dependent segment's records are held to the CTU-section rules, with no record of a CTU
     // from the first missing one up to the segment's first CTU, and to a slice end record that
     // names the segment and its first CTU.
+    // Compare count model words from word first with the words written from addr, and show the
+    // first eight mismatches of the job
+    function void compare_words(nel_job job, longint unsigned addr, int unsigned first,
+                                int unsigned count, string where, ref int unsigned mismatches);
+      for (int unsigned i = first; i < first + count; i++) begin
+        logic [63:0] got = mem.peek_word(addr + 8 * (i - first));
+        if (got !== job.exp_words[i]) begin
+          if (mismatches < 8)
+            $display("%s: record word %0d%s is %h, model %h", job.name, i - first, where, got,
+                     job.exp_words[i]);
+          mismatches++;
+        end
+        compared_words++;
+      end
+    endfunction
+
     function void check_dependent_gap(nel_job job, nel_completion done);
       int unsigned w = job.exp_hdr_words;
       int unsigned head_words, tail_start = 0, segments = 0, ends = 0;
@@ -1439,15 +1455,7 @@ package nel_tb_pkg;
       check(done.rec_bytes >= 8 * head_words, $sformatf(
             "%s: %0d record bytes hold the model's %0d up to the gap", job.name, done.rec_bytes,
             8 * head_words));
-      for (int unsigned i = 0; i < head_words; i++) begin
-        logic [63:0] got = mem.peek_word(job.rec_addr + 8 * i);
-        if (got !== job.exp_words[i]) begin
-          if (mismatches < 8)
-            $display("%s: record word %0d is %h, model %h", job.name, i, got, job.exp_words[i]);
-          mismatches++;
-        end
-        compared_words++;
-      end
+      compare_words(job, job.rec_addr, 0, head_words, "", mismatches);
 
       // Walk the dependent segment's records up to its slice end record
       addr = job.rec_addr + 8 * head_words;
@@ -1475,16 +1483,8 @@ package nel_tb_pkg;
         check((stop - tail_addr) / 8 == job.exp_words.size() - tail_start, $sformatf(
               "%s: %0d record words after the dependent segment, model %0d", job.name,
               (stop - tail_addr) / 8, job.exp_words.size() - tail_start));
-        for (int unsigned i = tail_start; i < job.exp_words.size(); i++) begin
-          logic [63:0] got = mem.peek_word(tail_addr + 8 * (i - tail_start));
-          if (got !== job.exp_words[i]) begin
-            if (mismatches < 8)
-              $display("%s: record word %0d after the dependent segment is %h, model %h", job.name,
-                       i - tail_start, got, job.exp_words[i]);
-            mismatches++;
-          end
-          compared_words++;
-        end
+        compare_words(job, tail_addr, tail_start, job.exp_words.size() - tail_start,
+                      " after the dependent segment", mismatches);
         last_word = mem.peek_word(stop - 8);
       end
       check(mismatches == 0, $sformatf(
@@ -1683,15 +1683,8 @@ package nel_tb_pkg;
         check(past == 0, $sformatf(
               "%s: %0d bytes written past the %0d bytes of whole records", job.name, past, valid));
       end
-      for (int i = 0; i < valid / 8 && i < job.exp_words.size(); i++) begin
-        logic [63:0] got = mem.peek_word(job.rec_addr + 8 * i);
-        if (got !== job.exp_words[i]) begin
-          if (mismatches < 8)
-            $display("%s: record word %0d is %h, model %h", job.name, i, got, job.exp_words[i]);
-          mismatches++;
-        end
-        compared_words++;
-      end
+      compare_words(job, job.rec_addr, 0, valid / 8 < job.exp_words.size() ?
+                    valid / 8 : job.exp_words.size(), "", mismatches);
       check(mismatches == 0, $sformatf(
             "%s: %0d of the %0d record words written before the overflow differ", job.name,
             mismatches, valid / 8));
